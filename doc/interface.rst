@@ -1,0 +1,329 @@
+Interface specification
+=======================
+
+Armadale-PBM is a packet buffer manager for one 400 Gb/s port. It holds up to
+512 queues of 128-byte cells in external DRAM behind 4,096-cell head and tail
+SRAM caches. Cells arrive on an AXI4-Stream port, dequeue requests name a
+queue, and each requested cell leaves on a second AXI4-Stream port a fixed
+number of cycles after its request was accepted. The block is one clock
+domain (``clk_i``, 400 MHz) with one active-low asynchronous reset
+(``rst_ni``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock for every port.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously by the integrator.
+   * - ``s_axis_tvalid_i``, ``s_axis_tready_o``
+     - in, out
+     - 1, 1
+     - Cell intake handshake.
+   * - ``s_axis_tdata_i``
+     - in
+     - 1024
+     - Cell data (128 bytes).
+   * - ``s_axis_tdest_i``
+     - in
+     - 9
+     - Queue number.
+   * - ``s_axis_tuser_i``
+     - in
+     - 16
+     - Tag, returned with the cell.
+   * - ``deq_valid_i``, ``deq_ready_o``
+     - in, out
+     - 1, 1
+     - Dequeue request handshake.
+   * - ``deq_queue_i``
+     - in
+     - 9
+     - Requested queue.
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out, in
+     - 1, 1
+     - Cell output handshake.
+   * - ``m_axis_tdata_o``
+     - out
+     - 1024
+     - Cell data, zero for a placeholder.
+   * - ``m_axis_tdest_o``
+     - out
+     - 9
+     - Queue number of the request.
+   * - ``m_axis_tuser_o``
+     - out
+     - 19
+     - Status (bits 18 to 16) and tag (bits 15 to 0).
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - AXI4 manager
+     - see below
+     - DRAM port: ID 5 bits, address 40 bits, data 1024 bits, WUSER and RUSER
+       16 bits, AxLEN, AxSIZE, AxBURST. Signals not listed are not used and
+       take their AXI defaults at the interconnect.
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i`` (12), ``pwdata_i`` (32), ``pstrb_i`` (4), ``pprot_i`` (3), ``prdata_o`` (32), ``pready_o``, ``pslverr_o``
+     - APB4 subordinate
+     - as listed
+     - Registers.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt: any enabled sticky error bit is set.
+
+Modes
+-----
+
+The mode is chosen by the ``MODE`` register and applies to the whole block.
+A queue number at or above the mode's queue count is invalid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Policy
+     - Queues
+     - Block b (cells)
+     - Blocks per page
+     - Delay-line entries D
+     - Request-to-cell delay (cycles)
+   * - 0
+     - lookahead (ECQF)
+     - 512
+     - 8
+     - 64
+     - 3,768
+     - 3,772
+   * - 1
+     - lookahead (ECQF)
+     - 256
+     - 16
+     - 32
+     - 4,032
+     - 4,036
+   * - 2
+     - low latency (MDQF)
+     - 64
+     - 4
+     - 128
+     - 132
+     - 136
+
+In the lookahead modes D = (Q+1)(b-1) + 1 + L with a latency cover L of 176
+cycles. The request-to-cell delay is D plus the 4-cycle egress pipeline.
+
+Cell intake
+-----------
+
+A cell is accepted in every cycle in which ``s_axis_tvalid_i`` and
+``s_axis_tready_o`` are high. ``s_axis_tready_o`` is high in every cycle
+outside reset and outside a mode change, so the intake never back-pressures
+traffic. An accepted cell is stored, or dropped and counted for one of these
+causes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - invalid queue
+     - ``s_axis_tdest_i`` is at or above the mode's queue count
+   * - flushing queue
+     - the queue is being flushed
+   * - tail overflow
+     - the tail SRAM is full while pages are available (never expected)
+   * - buffer full
+     - the tail SRAM is full and no DRAM page can be allocated
+
+A stored cell accepted in cycle t can be requested by a request accepted in
+cycle t + 3 or later. A request accepted earlier does not see it.
+
+Dequeue requests
+----------------
+
+A request is accepted in every cycle in which ``deq_valid_i`` and
+``deq_ready_o`` are high. ``deq_ready_o`` does not depend on
+``deq_valid_i``. It is low during reset, during a mode change, and while the
+output cannot take more cells (see Backpressure).
+
+A request for queue q is real when q is valid, q is not being flushed, and q
+has a requestable cell: the cells of q stored and visible to it outnumber the
+real requests for q accepted before it. Otherwise it is refused, with kind
+invalid, flushed or empty in that order of precedence. Every accepted request,
+real or refused, produces exactly one output transfer, and output transfers
+are in the order the requests were accepted.
+
+A real request for q returns the oldest cell of q that no earlier request
+returned. A refused request returns a placeholder.
+
+Output
+------
+
+Each output transfer carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Real request
+     - Refused request
+   * - ``m_axis_tdata_o``
+     - cell data
+     - zero
+   * - ``m_axis_tdest_o``
+     - queue
+     - requested queue number, as given
+   * - ``m_axis_tuser_o[15:0]``
+     - the cell's tag
+     - zero
+   * - ``m_axis_tuser_o[18:16]``
+     - 0 (ok) or 1 (poisoned)
+     - 2 (empty), 3 (invalid) or 4 (flushed)
+
+A poisoned cell has status 1. Its data and tag are those returned by the
+memory, or zero for a beat that never arrived, and must not be used.
+
+Fixed delay
+-----------
+
+Time in the block is counted in advance cycles. An advance cycle is a cycle
+in which ``deq_ready_o`` is high and the delay line holds an entry or a
+request is accepted. A request accepted in cycle t leaves the delay line in
+the D-th advance cycle after t, and its output is valid four cycles later, as
+soon as the earlier outputs have been transferred. While ``m_axis_tready_i``
+stays high and no head miss occurs, every request accepted in cycle t gives
+``m_axis_tvalid_o`` with its cell in cycle t + D + 4 exactly.
+
+Backpressure
+------------
+
+A small output FIFO absorbs the egress pipeline. When it cannot accept every
+cell already in the pipeline, ``deq_ready_o`` drops, and the delay line,
+request acceptance and egress reads stop together. While they are stopped no
+replenishment decision is made, so a pause of any length causes no head miss
+and no growth of head occupancy. When ``m_axis_tready_i`` returns, the delay
+counted in advance cycles is unchanged.
+
+Head miss
+---------
+
+If the cell of a real request leaving the delay line is not yet in the head
+SRAM, egress stalls until it lands, ``deq_ready_o`` is low meanwhile, and the
+head-miss counter counts it. Head misses never occur while the memory keeps
+its contract and requests respect the requestable count.
+
+Memory controller contract
+--------------------------
+
+The DRAM side is an AXI4 subordinate. The block relies on this contract.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Value
+   * - Burst
+     - INCR, AxSIZE 7 (128 bytes), AxLEN b-1, WSTRB all ones
+   * - User bits
+     - WUSER carries each beat's tag and the memory returns it on RUSER
+   * - Read latency
+     - the last beat of a burst within 128 cycles of ARVALID, while RREADY is high
+   * - Write response
+     - BVALID within 64 cycles of the last W beat
+   * - Write acceptance
+     - AWREADY and WREADY are each low while their valid is high for at most
+       16 consecutive cycles and at most 16 cycles in any 1,024-cycle window
+   * - Outstanding
+     - at most 32 reads and 32 writes
+   * - Reordering
+     - reads with different IDs may return in any order, beats of one burst
+       in order; every write uses AWID 0
+   * - Address
+     - ``DRAM_BASE`` x 2 GiB + page x 64 KB + block x b x 128 bytes
+
+The block holds ``m_axi_rready_o`` and ``m_axi_bready_o`` high outside reset.
+
+Errors and faults
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+     - Recorded
+   * - RRESP SLVERR or DECERR on a beat
+     - that cell leaves with status poisoned
+     - read error counter by type, sticky bit
+   * - BRESP SLVERR or DECERR on a block not yet consumed
+     - the page is poisoned from that block on, and every cell later read from
+       the page at or after that block leaves poisoned
+     - write error counter by type, sticky bit
+   * - BRESP error on a block already taken by a transfer
+     - no effect on data
+     - write error counter by type, sticky bit
+   * - R or B with an ID or beat count that is not outstanding
+     - ignored
+     - contract violation counter, fatal sticky bit
+   * - read burst incomplete 16 cycles after its 128-cycle deadline
+     - its missing beats land poisoned, its ID stays reserved until a burst
+       with that ID arrives
+     - read time-out counter, fatal sticky bit
+   * - write response missing 16 cycles after its deadline
+     - the block is treated as failed and no further writes are issued until
+       reset; buffered cells keep leaving from SRAM and acknowledged blocks
+     - write time-out counter, fatal sticky bit
+   * - no page can be allocated
+     - writeback waits; cells are dropped as buffer full when the tail fills
+     - exhaustion status, drop counter
+   * - head miss
+     - egress stalls until the cell lands
+     - head-miss counter
+
+Reset
+-----
+
+``rst_ni`` resets every control register of the block. While it is low,
+``s_axis_tready_o``, ``deq_ready_o``, ``pready_o``, ``m_axis_tvalid_o`` and
+every AXI valid and ready output are low. In the first cycle after it rises,
+the intake, the request port and the APB port accept a transfer, and the
+registers read their reset values. The AXI subordinate is expected to be
+reset with the block. For 129 cycles after reset the block issues no AW or
+AR, holds BREADY and RREADY high, and counts any response as late.
+
+Registers
+---------
+
+The register map is listed in the Registers section of this document, which
+is completed together with the counters. Every register is 32 bits wide.
+An access to an unmapped address completes with ``pslverr_o`` high.
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - a cell for q and a request for q in the same cycle
+     - the request does not see that cell
+   * - a request for q in the cycle q's last visible cell is claimed by an earlier request
+     - refused as empty
+   * - a counter read by APB in the cycle it increments
+     - returns the value before the increment
+   * - a write-one-to-clear of a sticky bit in the cycle it is set again
+     - the bit stays set
+   * - ``m_axis_tready_i`` low while a DRAM block lands
+     - the landing completes, RREADY stays high
