@@ -1,0 +1,177 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. Each finding below was
+worked as a concrete failing case, the plan was fixed, and the last column
+names the test or run that covers the fix. A row whose test has not landed
+says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Mode 0, uniform traffic at 97.7%: one grant of b cells every b clock
+       cycles while idle and refused delay-line entries take no cell, so
+       granted minus departed grows past the head SRAM (about 5,100 cells in
+       mode 0 and 5,500 in mode 1). A paused egress does the same.
+     - missed target, head overflow
+     - Time counts advance cycles. Idle and refused entries are requests of a
+       phantom queue that takes part in ECQF and whose wins grant nothing.
+       D = (Q+1)(b-1) + 1 + L.
+     - not yet covered
+   * - DR-2
+     - Mode 0: 16 read grants then 16 transfer grants. The reads land at 128
+       cycles while the transfers run, so 256 head writes are due in 128
+       cycles on one write port.
+     - missed target
+     - Head cell RAM in two halves by slot parity. A transfer takes its slot
+       in the half that no landing writes in that cycle, and RREADY stays
+       high.
+     - not yet covered
+   * - DR-3
+     - A block is written, granted before its BRESP, and transferred from the
+       retained copies. The BRESP arrives during the transfer and frees the
+       slots, which are reallocated and read.
+     - data corruption
+     - A claimed block's retained slots pass to the transfer, which frees
+       each slot after reading it. The claimed write record frees nothing.
+     - not yet covered
+   * - DR-4
+     - A grant pops the leader at slot 700 while the next leader is appended
+       by writing next-leader[700]. The 1R1W RAM returns the old value and the
+       key is lost.
+     - hang
+     - Pop and append forward through flops. An append to an emptied list
+       writes the key flop.
+     - not yet covered
+   * - DR-5
+     - A flush of queue 7 in the cycle the find-first picks it for
+       writeback: lists and pages are released while the old pick still
+       writes page P and frees slot s.
+     - data corruption
+     - At flush start the queue's ready bits are masked and its grants are
+       discarded. Picks count as in flight. The quiet check starts after the
+       masks have held for the longest pick-to-issue pipeline.
+     - not yet covered
+   * - DR-6
+     - Credit of 7 cells and C(q) = 8 survive a switch from mode 0 to mode 1,
+       so leaders are misaligned and a request never gets a key. A cell
+       accepted in the cycle of the mode write lands in a queue that is
+       invalid in the new mode.
+     - hang
+     - A mode write needs the block idle and no cell or request offered in
+       that cycle. An accepted switch holds TREADY and ``deq_ready_o`` low
+       while every per-queue value is cleared.
+     - not yet covered
+   * - DR-7
+     - A paused egress keeps granting (same root as DR-1).
+     - missed target
+     - As DR-1. A reservation also waits while fewer than b head slots are
+       free, and an assertion checks that this never happens.
+     - not yet covered
+   * - DR-8
+     - A lost or short read burst stalls egress forever. A response from
+       before a reset is matched to a new write.
+     - hang, data corruption
+     - Read deadline after which missing beats land poisoned. ID, beat-count
+       and late-response checks. No AW or AR for 129 cycles after reset. A
+       missing write response stops writes with a fatal status.
+     - not yet covered
+   * - DR-9
+     - The first low-latency budget omitted the request-to-key step and the
+       tournament and popped reservation slots one per cycle: 141 to 144
+       cycles against 140.
+     - missed target
+     - In mode 2 grants precede requests, so the request path is grant to
+       output. A prefetched slot group, mode-2 state in flops and landing
+       forwarding give 134 cycles.
+     - not yet covered
+   * - DR-10
+     - One commit per cycle plus block events needs 1.16 to 1.71
+       read-modify-writes per cycle on one per-queue RAM, and the pending
+       count needs 1.95.
+     - missed target
+     - Per-cell and per-request counters are flops or split counter pairs.
+       RAM pipelines hold block-rate state only.
+     - not yet covered
+   * - DR-11
+     - A 512-key tournament cannot decide every 4 cycles at 400 MHz (about
+       1.0 ns per compare level gives 5 stages plus the key update).
+     - missed target
+     - Mode 2 takes its winner from the 64-queue subtree (3 stages).
+     - not yet covered
+   * - DR-12
+     - Mode 2 at 0.244 writes per cycle with a 132-cycle write lifetime needs
+       32.2 writes outstanding.
+     - missed target
+     - The contract bounds the write response at 64 cycles after the last W
+       beat. An ARID is held from AR to the last R beat.
+     - not yet covered
+   * - DR-13
+     - The 200-cycle idle window cannot be met in lookahead mode when counted
+       from the last request, because D is over 3,700 cycles.
+     - missed target
+     - The window starts at the last m_axis transfer, with no input since and
+       the tail below the lazy threshold.
+     - not yet covered
+
+Second review
+-------------
+
+A second reading of the plan against the requirements found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - Mode 0 with deep backlogs: 3,000 covered requests of queue 7 hold
+       3,000 head slots. Queue 7 is flushed. Its requests leave as
+       placeholders but its slots stay owned until the last one leaves, so
+       the other queues' reservations run out of slots, egress stalls, and the
+       last request of queue 7 never leaves.
+     - hang
+     - A real request of a flushed queue that leaves as a placeholder pops and
+       frees its head slot. Only the rest of the head list is detached at the
+       end of the flush.
+     - not yet covered
+   * - DR-15
+     - Mode 2: a queue with a deep DRAM backlog and 28 head cells is requested
+       every cycle. Its head count stays at 28 until the first request leaves
+       about 134 cycles later, so it is not eligible while over 100 requests
+       wait, and egress stalls for about 110 cycles.
+     - missed target
+     - A queue is eligible while its granted cells not yet requested,
+       C(q) - A(q), are below the head target. The target includes the
+       tournament lag, and the head bound includes the cells awaiting exit.
+     - not yet covered (mode 2 not built)
+   * - DR-16
+     - Mode 2 at the maximum memory latency: grants every 4 cycles for
+       thousands of cycles, while each read ID is held 130 cycles, so 32 IDs
+       carry a grant only every 4.06 cycles. The wait before AR grows by 2
+       cycles every 32 grants and exceeds the margin.
+     - missed target
+     - The mode-2 decision timer steps only while a read ID is free. The
+       head target is sized for the resulting rate.
+     - not yet covered (mode 2 not built)
+   * - DR-17
+     - Mode 1 with 15 tail cells in each of 256 queues: a controller holding
+       WREADY low for 300 cycles breaks no rule of the first contract, and 37
+       of the 293 cells that arrive meanwhile are dropped.
+     - missed target
+     - The contract limits AWREADY and WREADY stalls to 16 consecutive
+       cycles and 16 cycles in any 1,024-cycle window. The tail bound counts
+       them and the testbench memory applies the limit.
+     - not yet covered
