@@ -103,15 +103,15 @@ A queue number at or above the mode's queue count is invalid.
      - 512
      - 8
      - 64
-     - 3,768
-     - 3,772
+     - 3,800
+     - 3,804
    * - 1
      - lookahead (ECQF)
      - 256
      - 16
      - 32
-     - 4,032
-     - 4,036
+     - 4,064
+     - 4,068
    * - 2
      - low latency (MDQF)
      - 64
@@ -120,7 +120,7 @@ A queue number at or above the mode's queue count is invalid.
      - 132
      - 136
 
-In the lookahead modes D = (Q+1)(b-1) + 1 + L with a latency cover L of 176
+In the lookahead modes D = (Q+1)(b-1) + 1 + L with a latency cover L of 208
 cycles. The request-to-cell delay is D plus the 4-cycle egress pipeline.
 
 Cell intake

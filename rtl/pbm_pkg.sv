@@ -122,8 +122,8 @@ package pbm_pkg;
   typedef mode_cfg_t [NUM_MODES-1:0] mode_table_t;
 
   // Delay-line entries D = (Q+1)(b-1) + 1 + L in lookahead modes, with
-  // a latency cover L of 176 cycles.
-  localparam int unsigned LATENCY_COVER = 176;
+  // a latency cover L of 208 cycles.
+  localparam int unsigned LATENCY_COVER = 208;
   localparam int unsigned DELAY_MODE0 = 513 * 7 + 1 + LATENCY_COVER;
   localparam int unsigned DELAY_MODE1 = 257 * 15 + 1 + LATENCY_COVER;
   localparam int unsigned DELAY_MODE2 = 132;
