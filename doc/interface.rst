@@ -291,6 +291,77 @@ Errors and faults
      - egress stalls until the cell lands
      - head-miss counter
 
+Flush
+-----
+
+A flush of queue q is started by writing the ``FLUSH`` register with the
+queue number and bit 31 set. Only one flush runs at a time, and a start
+written while a flush is active is ignored. From the cycle after the write:
+
+- cells for q are dropped and counted as flushing-queue drops,
+- requests for q are refused with status flushed,
+- real requests for q already in the delay line leave as flushed
+  placeholders at their fixed delay, and the head slot each of them covered
+  is freed as it leaves.
+
+The flush ends once every activity already started for q has finished (DRAM
+writes and reads, transfers, head appends) and no request for q remains in
+the delay line. Then every tail cell, head cell and DRAM page of q is
+released, q's occupancy reads zero, the ``FLUSHES`` counter counts, and
+``FLUSH`` bit 31 reads zero. Landing data for q that is still in flight lands
+in slots that q still owns, so nothing is freed early. Other queues are not
+affected: their cells keep their order and their delay.
+
+Mode change
+-----------
+
+A write to ``MODE`` is accepted only when the block is idle (no cell
+buffered, no request in the delay line, no AXI transaction outstanding, no
+flush active) and neither ``s_axis_tvalid_i`` nor ``deq_valid_i`` is high in
+the cycle of the write. Otherwise, and for the value 3, the write is
+refused: the mode is unchanged, the sticky mode-refused bit is set and the
+refused-mode counter counts. An accepted write, also of the current mode,
+holds ``s_axis_tready_o`` and ``deq_ready_o`` low for a few cycles while
+every per-queue count, credit, key, leader pointer and page position is
+cleared. ``STATUS`` bit 1 is high meanwhile, and the new mode applies from
+the first cycle in which the ready outputs are high again.
+
+Idle and power
+--------------
+
+The ``STATUS`` idle bit is high when no cell is buffered, no request is in
+the delay line, no AXI transaction is outstanding and no flush is active.
+Below the lazy-writeback threshold (``LAZY_THRESHOLD``, total tail cells) no
+block is written to DRAM, and a queue with nothing in DRAM moves its cells
+from the tail SRAM to the head SRAM directly. Once traffic stops, counted
+from the last m_axis transfer with no cell or request offered since and the
+tail below the threshold, every write response has returned within 200
+cycles and from then on no SRAM enable, AXI valid or state register toggles.
+
+Bounds
+------
+
+The head and tail SRAMs hold 4,096 cells each. While the memory keeps its
+contract and requests respect the requestable count, the occupancies stay
+within these bounds, which the testbench checks against the high-water
+registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Head bound (cells)
+     - Tail bound (cells)
+   * - 0
+     - Q(b-1) + b + L = 3,800
+     - see the README derivation
+   * - 1
+     - Q(b-1) + b + L = 4,064
+     - see the README derivation
+   * - 2
+     - Qb(2 + ln Q) extended by the read latency (see the README)
+     - see the README derivation
+
 Reset
 -----
 
