@@ -1,0 +1,127 @@
+# Armadale-PBM
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+
+FLOW_HOME ?= /opt/orfs/flow
+TOP := pbm_top
+SIM_LIST := rtl/pbm_sim.f
+ASAP7_LIST := rtl/pbm_asap7.f
+MACRO_MODEL := dv/models/fakeregfile_128x64.sv
+MACRO_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+WAIVERS := lint/verilator.vlt
+BUILD := build
+SV_FILES = $(shell find rtl dv -path dv/tests/fixtures -prune -o \( -name '*.sv' -o -name '*.svh' \) -print | sort)
+
+export TMPDIR ?= /tmp
+
+# Fail early on a missing tool
+need = @command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH"; exit 1; }
+
+# Unused and undriven signals are left to Verilator, whose waivers are in
+# $(WAIVERS), so slang needs none.
+SLANG_FLAGS := -Wextra -Werror --error-limit=0
+
+LINT_STEPS := lint-verilator-sim lint-verilator-asap7 lint-slang-sim lint-slang-asap7
+ELAB_STEPS := elab-sim elab-asap7
+
+.PHONY: help lint $(LINT_STEPS) elab $(ELAB_STEPS) test model format format-check
+
+help:
+	@echo "targets: lint elab test model format format-check"
+
+# Run every lint step and report each one
+lint:
+	@failed=""; \
+	for step in $(LINT_STEPS); do \
+	  echo "lint: $$step"; \
+	  if $(MAKE) --no-print-directory $$step; then echo "lint: $$step passed"; \
+	  else echo "lint: $$step FAILED"; failed="$$failed $$step"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "lint failed:$$failed"; exit 1; fi; \
+	echo "lint passed"
+
+lint-verilator-sim:
+	$(call need,verilator)
+	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(SIM_LIST)
+
+lint-verilator-asap7:
+	$(call need,verilator)
+	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(ASAP7_LIST) $(MACRO_MODEL)
+
+lint-slang-sim:
+	$(call need,slang)
+	slang --top $(TOP) $(SLANG_FLAGS) -f $(SIM_LIST)
+
+lint-slang-asap7:
+	$(call need,slang)
+	slang --top $(TOP) $(SLANG_FLAGS) -f $(ASAP7_LIST) $(MACRO_MODEL)
+
+# Elaborate each build and look for latches, loops and bad drivers
+elab:
+	@failed=""; \
+	for step in $(ELAB_STEPS); do \
+	  echo "elab: $$step"; \
+	  if $(MAKE) --no-print-directory $$step; then echo "elab: $$step passed"; \
+	  else echo "elab: $$step FAILED"; failed="$$failed $$step"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "elab failed:$$failed"; exit 1; fi; \
+	echo "elab passed"
+
+# Yosys reads undriven variables as constant x, so those are found in the
+# netlist text as buffers from an all-x constant.
+UNDRIVEN_AWK := /^ *cell [$$]buf /{ buf = 1; a = "" } \
+  buf && /connect [\\]A /{ a = $$3 } \
+  buf && /connect [\\]Y / && a ~ /^[0-9]+.x+$$/{ print "undriven: " $$3 " " $$4 } \
+  /^ *end$$/{ buf = 0 }
+
+ELAB_SCRIPT = hierarchy -check -top $(TOP); proc; \
+  write_rtlil $(BUILD)/elab/$@.il; \
+  tee -q -o $(BUILD)/elab/$@.latches select -list t:\$$dlatch t:\$$adlatch; \
+  tee -q -o $(BUILD)/elab/$@.check check; \
+  select -assert-none t:\$$dlatch t:\$$adlatch; \
+  check -assert
+
+elab-sim: ELAB_READ = read_slang -DSYNTHESIS -f $(SIM_LIST) --top $(TOP)
+elab-asap7: ELAB_READ = read_liberty -lib $(MACRO_LIB); read_slang -DSYNTHESIS -f $(ASAP7_LIST) --top $(TOP)
+
+elab-asap7: $(MACRO_LIB)
+
+$(MACRO_LIB):
+	@echo "error: $@ not found, FLOW_HOME must point to the OpenROAD flow"; exit 1
+
+$(ELAB_STEPS):
+	$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/$@.*
+	@status=0; \
+	yosys -q -l $(BUILD)/elab/$@.log -p "$(ELAB_READ); $(ELAB_SCRIPT)" >/dev/null || status=$$?; \
+	echo "$@: yosys exit $$status, log in $(BUILD)/elab/$@.log"; \
+	if [ ! -f $(BUILD)/elab/$@.check ]; then \
+	  { grep -E "ERROR|error:" $(BUILD)/elab/$@.log || true; } | head -20; \
+	  echo "$@: elaboration failed, nothing was checked"; exit 1; \
+	fi; \
+	awk '$(UNDRIVEN_AWK)' $(BUILD)/elab/$@.il > $(BUILD)/elab/$@.undriven; \
+	echo "$@: $$(grep -c . $(BUILD)/elab/$@.latches) latches"; \
+	sed 's/^/latch: /' $(BUILD)/elab/$@.latches; \
+	echo "$@: $$(grep -c . $(BUILD)/elab/$@.undriven) undriven variables"; \
+	cat $(BUILD)/elab/$@.undriven; \
+	{ grep -E "^(Warning|Found)" $(BUILD)/elab/$@.check || true; } | sort | uniq -c | sort -rn; \
+	if [ $$status -ne 0 ] || [ -s $(BUILD)/elab/$@.undriven ]; then exit 1; fi
+
+test:
+	$(call need,python3)
+	$(call need,verilator)
+	python3 dv/run_tests.py
+
+model:
+	$(MAKE) -C model
+
+format:
+	$(call need,verible-verilog-format)
+	verible-verilog-format --inplace $(SV_FILES)
+
+format-check:
+	$(call need,verible-verilog-format)
+	verible-verilog-format --verify --inplace $(SV_FILES)
