@@ -26,10 +26,10 @@ SLANG_FLAGS := -Wextra -Werror --error-limit=0
 LINT_STEPS := lint-verilator-sim lint-verilator-asap7 lint-slang-sim lint-slang-asap7
 ELAB_STEPS := elab-sim elab-asap7
 
-.PHONY: help lint $(LINT_STEPS) elab $(ELAB_STEPS) test model format format-check
+.PHONY: help lint $(LINT_STEPS) elab $(ELAB_STEPS) test mutants model format format-check
 
 help:
-	@echo "targets: lint elab test model format format-check"
+	@echo "targets: lint elab test mutants model format format-check"
 
 # Run every lint step and report each one
 lint:
@@ -114,6 +114,11 @@ test:
 	$(call need,python3)
 	$(call need,verilator)
 	python3 dv/run_tests.py
+
+# Run every mutant that has a test against that test
+mutants:
+	$(call need,python3)
+	python3 dv/mutants/run.py
 
 model:
 	$(MAKE) -C model

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Draw mutant lines for one unit and append them to the mutant table
+#
+# usage: dv/mutants/draw.sh UNIT COUNT
+# Lines are drawn with shuf from the unit's RTL files, half from control
+# lines and half from data lines, and each line's fault is drawn from the
+# fixed operator list in operators.txt. Rows are only ever added.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+unit=$1
+count=$2
+table=dv/mutants/mutants.tsv
+operators=dv/mutants/operators.txt
+seed="armadale-$unit"
+
+# Keep the draw repeatable for a given unit
+random_source() { yes "$seed" | head -c 65536; }
+
+# List candidate lines of the unit's files
+files=$(ls rtl/pbm_"$unit".sv rtl/pbm_"$unit"_*.sv 2>/dev/null || true)
+[ -n "$files" ] || { echo "draw: no RTL for unit $unit"; exit 1; }
+candidates=$(mktemp)
+trap 'rm -f "$candidates"' EXIT
+python3 dv/mutants/candidates.py "$operators" $files > "$candidates"
+
+# Draw half control and half data lines
+control=$(( (count + 1) / 2 ))
+data=$(( count - control ))
+drawn=$(mktemp)
+{ grep -P '^control\t' "$candidates" | shuf -n "$control" --random-source=<(random_source) || true
+  grep -P '^data\t' "$candidates" | shuf -n "$data" --random-source=<(random_source) || true
+} > "$drawn"
+
+[ -f "$table" ] || printf 'id\tunit\tclass\tfile\toperator\told\tnew\ttest\twaiver\n' > "$table"
+next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+
+# Pick one operator per line and append the row
+while IFS=$'\t' read -r class file line_number ops; do
+  op=$(tr ',' '\n' <<< "$ops" | shuf -n 1 --random-source=<(random_source))
+  python3 dv/mutants/candidates.py --apply "$operators" "$file" "$line_number" "$op" \
+    | awk -v id="$(printf 'M%02d' "$next")" -v unit="$unit" -v class="$class" -v file="$file" -v op="$op" \
+        -F'\t' '{ printf "%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\t\n", id, unit, class, file, op, $1, $2 }' >> "$table"
+  echo "draw: M$(printf '%02d' "$next") $file:$line_number $class $op"
+  next=$(( next + 1 ))
+done < "$drawn"
+rm -f "$drawn"

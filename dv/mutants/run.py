@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+
+import argparse
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT, check=True,
+                           capture_output=True, text=True).stdout.split()
+    for name in files:
+        source = ROOT / name
+        if source.is_file():
+            target = destination / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().split("\n")
+    matches = [index for index, line in enumerate(lines) if line == row["old"]]
+    if len(matches) != 1:
+        return f"old text found {len(matches)} times"
+    lines[matches[0]] = row["new"]
+    path.write_text("\n".join(lines))
+    return None
+
+
+def run_test(row, tree):
+    command = [sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(row['test'])}$", "-j", "2"]
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    (tree / "mutant.log").write_text(result.stdout + result.stderr)
+    outcomes = re.findall(r"^end\s+\S+\s+(\S+)", result.stdout, re.MULTILINE)
+    if not outcomes:
+        return "NOT RUN"
+    if "BUILD" in outcomes or "CONFIG" in outcomes:
+        return "BUILD ERROR"
+    if "FAIL" in outcomes or "XFAIL" in outcomes:
+        return "KILLED"
+    if all(outcome in ("PASS", "XPASS") for outcome in outcomes):
+        return "SURVIVED"
+    return "NOT DECIDED (" + ",".join(sorted(set(outcomes))) + ")"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutant ids to run; default every row with a test")
+    arguments = parser.parse_args()
+
+    rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+    selected = [row for row in rows if row["test"] != "-" and (not arguments.ids or row["id"] in arguments.ids)]
+    if not selected:
+        print("mutants: no mutant has a test yet")
+        return 1
+
+    verdicts = {}
+    for row in selected:
+        tree = WORK / row["id"]
+        print(f"mutant {row['id']} {row['file']} {row['operator']} against {row['test']}", flush=True)
+        copy_tree(tree)
+        problem = apply(row, tree)
+        verdict = f"NOT APPLIED ({problem})" if problem else run_test(row, tree)
+        verdicts[row["id"]] = verdict
+        print(f"mutant {row['id']} {verdict}", flush=True)
+
+    killed = sum(verdict == "KILLED" for verdict in verdicts.values())
+    waived = {row["id"] for row in selected if (row.get("waiver") or "").strip()}
+    survivors = [name for name, verdict in verdicts.items() if verdict != "KILLED" and name not in waived]
+    print(f"mutants: {killed} killed, {len(verdicts) - killed} not killed, {len(waived)} waived")
+    for name in survivors:
+        print(f"mutants: {name} {verdicts[name]}")
+    return 1 if survivors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
