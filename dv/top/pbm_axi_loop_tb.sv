@@ -1,0 +1,38 @@
+// AXI loopback harness for the DRAM model
+
+module pbm_axi_loop_tb (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          m_axi_awvalid,
+    input logic          m_axi_awready,
+    input logic [   4:0] m_axi_awid,
+    input logic [  39:0] m_axi_awaddr,
+    input logic [   7:0] m_axi_awlen,
+    input logic [   2:0] m_axi_awsize,
+    input logic [   1:0] m_axi_awburst,
+    input logic          m_axi_wvalid,
+    input logic          m_axi_wready,
+    input logic [1023:0] m_axi_wdata,
+    input logic [ 127:0] m_axi_wstrb,
+    input logic          m_axi_wlast,
+    input logic [  15:0] m_axi_wuser,
+    input logic          m_axi_bvalid,
+    input logic          m_axi_bready,
+    input logic [   4:0] m_axi_bid,
+    input logic [   1:0] m_axi_bresp,
+    input logic          m_axi_arvalid,
+    input logic          m_axi_arready,
+    input logic [   4:0] m_axi_arid,
+    input logic [  39:0] m_axi_araddr,
+    input logic [   7:0] m_axi_arlen,
+    input logic [   2:0] m_axi_arsize,
+    input logic [   1:0] m_axi_arburst,
+    input logic          m_axi_rvalid,
+    input logic          m_axi_rready,
+    input logic [   4:0] m_axi_rid,
+    input logic [1023:0] m_axi_rdata,
+    input logic [   1:0] m_axi_rresp,
+    input logic          m_axi_rlast,
+    input logic [  15:0] m_axi_ruser
+);
+endmodule

@@ -1,0 +1,596 @@
+"""DRAM model: cocotbext-axi memory behind a latency, reorder and fault shim."""
+
+import heapq
+from collections import deque
+from dataclasses import dataclass
+
+from pbm_model import (ACCEPTANCE_STALL_RUN, ACCEPTANCE_STALL_WINDOW, CELL_BYTES,
+                       MAX_READS_OUTSTANDING, MAX_WRITES_OUTSTANDING, PAGE_COUNT,
+                       READ_LATENCY_MAX, RESET_QUIET_CYCLES, WRITE_RESPONSE_MAX, decode_address)
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+AXI_ID_COUNT = 32
+BURST_INCR = 1
+SIZE_CELL = 7
+STRB_ALL = (1 << CELL_BYTES) - 1
+
+# Responses are pushed to the channel source two edges before the DUT samples them
+PUSH_AHEAD = 2
+
+
+@dataclass
+class ShimConfig:
+    read_latency: object = "random"
+    write_latency: object = "random"
+    interleave: bool = False
+    stall: str = "none"
+    read_error_beat_rate: float = 0.0
+    read_error_burst_rate: float = 0.0
+    write_error_rate: float = 0.0
+    drop_burst_at: tuple = ()
+    short_burst_at: tuple = ()
+    unknown_id_at: tuple = ()
+    replay_after_reset: bool = False
+
+
+class ReadBurst:
+    __slots__ = ("id", "address", "beats", "sent", "arrival", "target", "deadline",
+                 "sequence", "resp", "beat_resp", "limit")
+
+    def __init__(self, burst_id, address, beats, arrival, target, sequence):
+        self.id = burst_id
+        self.address = address
+        self.beats = beats
+        self.sent = 0
+        self.arrival = arrival
+        self.target = target
+        self.deadline = arrival + READ_LATENCY_MAX
+        self.sequence = sequence
+        self.resp = RESP_OKAY
+        self.beat_resp = {}
+        self.limit = beats
+
+    @property
+    def remaining(self):
+        return self.limit - self.sent
+
+    @property
+    def release(self):
+        return self.target - self.remaining + 1
+
+
+class ReadScheduler:
+    """Picks one read beat per sample edge.
+
+    Each burst aims at its own target cycle for the last beat. Beats of one
+    ID leave in order. A burst is sent early only when waiting would make an
+    earliest-deadline-first schedule miss a deadline.
+    """
+
+    def __init__(self, interleave=False, rng=None):
+        self.interleave = interleave
+        self.rng = rng
+        self.bursts = []
+        self.current = None
+        self.missed = []
+
+    def __len__(self):
+        return len(self.bursts)
+
+    def add(self, burst):
+        self.bursts.append(burst)
+
+    def clear(self):
+        self.bursts = []
+        self.current = None
+
+    def _candidates(self):
+        seen = set()
+        result = []
+        for burst in sorted(self.bursts, key=lambda b: b.sequence):
+            if burst.id not in seen:
+                seen.add(burst.id)
+                if burst.remaining > 0:
+                    result.append(burst)
+        return result
+
+    def _feasible(self, start, exclude=None):
+        """True when every burst but exclude can finish by its deadline from start on."""
+        total = 0
+        for burst in sorted(self.bursts, key=lambda b: (b.deadline, b.sequence)):
+            if burst is exclude:
+                continue
+            total += burst.remaining
+            if start + total - 1 > burst.deadline:
+                return False
+        return True
+
+    def pick(self, sample):
+        """Return (burst, beat index) for this sample edge, or None."""
+        if not self.bursts:
+            return None
+        burst = None
+        if self.current is not None and not self.interleave:
+            burst = self.current
+        else:
+            candidates = self._candidates()
+            if not candidates:
+                return None
+            urgent = min(candidates, key=lambda b: (b.deadline, b.sequence))
+            released = sorted((b for b in candidates if b.release <= sample),
+                              key=lambda b: (b.deadline, b.sequence))
+            if self.interleave:
+                if not self._feasible(sample + 1):
+                    burst = urgent
+                elif released:
+                    burst = self.rng.choice(released) if self.rng is not None else released[0]
+            else:
+                # A whole burst goes out at once, so check the others after it
+                for choice in released:
+                    end = sample + choice.remaining
+                    if end - 1 <= choice.deadline and self._feasible(end, exclude=choice):
+                        burst = choice
+                        break
+                if burst is None and not self._feasible(sample + 1):
+                    burst = urgent
+        if burst is None:
+            return None
+        index = burst.sent
+        burst.sent += 1
+        if burst.sent >= burst.limit:
+            self.bursts.remove(burst)
+            self.current = None
+            if sample > burst.deadline:
+                self.missed.append((burst.id, burst.arrival, sample))
+        else:
+            self.current = burst
+        return burst, index
+
+
+class StallPattern:
+    """Ready pause pattern inside the write-acceptance rule of the contract.
+
+    One run of at most 16 paused cycles opens each period of at least 1,040
+    cycles, so no 1,024-cycle window holds more than one run.
+    """
+
+    def __init__(self, kind, rng):
+        self.kind = kind
+        self.rng = rng
+
+    def __iter__(self):
+        period_min = ACCEPTANCE_STALL_WINDOW + ACCEPTANCE_STALL_RUN
+        while True:
+            if self.kind == "max":
+                run, period = ACCEPTANCE_STALL_RUN, period_min
+            else:
+                run = self.rng.randint(1, ACCEPTANCE_STALL_RUN)
+                period = self.rng.randint(period_min, 3 * period_min)
+            for _ in range(run):
+                yield True
+            for _ in range(period - run):
+                yield False
+
+
+def check_stall_pattern(pauses):
+    """Return the first rule broken by a sequence of pause flags, or None."""
+    run = 0
+    window = deque()
+    in_window = 0
+    for index, paused in enumerate(pauses):
+        run = run + 1 if paused else 0
+        if run > ACCEPTANCE_STALL_RUN:
+            return f"run of {run} at {index}"
+        window.append(paused)
+        in_window += paused
+        if len(window) > ACCEPTANCE_STALL_WINDOW:
+            in_window -= window.popleft()
+        if in_window > ACCEPTANCE_STALL_RUN:
+            return f"{in_window} paused cycles in the window ending at {index}"
+    return None
+
+
+class ContractChecker:
+    """Manager-side rules of the memory controller contract."""
+
+    def __init__(self, mode, dram_base=0, page_limit=PAGE_COUNT):
+        self.mode = mode
+        self.dram_base = dram_base
+        self.page_limit = page_limit
+        self.violations = []
+        self.reset_release = None
+
+    def violation(self, cycle, text):
+        self.violations.append((cycle, text))
+
+    def check_address(self, cycle, channel, burst_id, address, length, size, burst):
+        block = self.mode.block
+        if length != block - 1:
+            self.violation(cycle, f"{channel} id {burst_id}: LEN {length}, expected {block - 1}")
+        if size != SIZE_CELL:
+            self.violation(cycle, f"{channel} id {burst_id}: SIZE {size}, expected {SIZE_CELL}")
+        if burst != BURST_INCR:
+            self.violation(cycle, f"{channel} id {burst_id}: BURST {burst}, expected INCR")
+        place = decode_address(address, self.dram_base, self.mode)
+        if place is None or place[2] != 0:
+            self.violation(cycle, f"{channel} id {burst_id}: address 0x{address:x} is not a block")
+        elif place[0] >= self.page_limit:
+            self.violation(cycle, f"{channel} id {burst_id}: page {place[0]} at or above the limit")
+        if self.reset_release is not None and cycle - self.reset_release < RESET_QUIET_CYCLES:
+            self.violation(cycle, f"{channel} {cycle - self.reset_release} cycles after reset")
+        return place
+
+
+class PagePoison:
+    """Which DRAM reads must come back poisoned after write errors."""
+
+    def __init__(self):
+        self.generation = {}
+        self.failed = {}
+        self.read_blocks = set()
+
+    def written(self, page, block):
+        if block == 0:
+            self.generation[page] = self.generation.get(page, 0) + 1
+        return self.generation.get(page, 0)
+
+    def write_failed(self, page, generation, block):
+        self.failed.setdefault((page, generation), set()).add(block)
+
+    def read(self, page, block):
+        """Record a block read; return True when the page is poisoned at this block."""
+        generation = self.generation.get(page, 0)
+        self.read_blocks.add((page, generation, block))
+        for failed in self.failed.get((page, generation), ()):
+            if failed <= block and (page, generation, failed) in self.read_blocks:
+                return True
+        return False
+
+
+class DramShim:
+    """AXI4 subordinate with the contract's latency, reordering and faults."""
+
+    def __init__(self, dut, clock, reset, mode, rng, period, config=None, serial_of=None,
+                 log=None, dram_base=0, page_limit=PAGE_COUNT):
+        import cocotb
+        from cocotbext.axi import AxiBus
+        from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource,
+                                                AxiBTransaction, AxiRSource, AxiRTransaction,
+                                                AxiWSink)
+        from cocotbext.axi.memory import Memory
+
+        self.dut = dut
+        self.clock = clock
+        self.reset = reset
+        self.rng = rng
+        self.period = period
+        self.config = config or ShimConfig()
+        self.serial_of = serial_of
+        self.log = log
+        self.RTransaction = AxiRTransaction
+        self.BTransaction = AxiBTransaction
+
+        import logging
+        logging.getLogger(f"cocotb.{dut._name}.m_axi").setLevel(logging.WARNING)
+        bus = AxiBus.from_prefix(dut, "m_axi")
+        self.aw_sink = AxiAWSink(bus.write.aw, clock, reset, reset_active_level=False)
+        self.w_sink = AxiWSink(bus.write.w, clock, reset, reset_active_level=False)
+        self.ar_sink = AxiARSink(bus.read.ar, clock, reset, reset_active_level=False)
+        response_reset = None if self.config.replay_after_reset else reset
+        self.r_source = AxiRSource(bus.read.r, clock, response_reset, reset_active_level=False)
+        self.b_source = AxiBSource(bus.write.b, clock, response_reset, reset_active_level=False)
+        if self.config.stall != "none":
+            self.aw_sink.set_pause_generator(iter(StallPattern(self.config.stall, rng)))
+            self.w_sink.set_pause_generator(iter(StallPattern(self.config.stall, rng)))
+
+        self.memory = Memory(size=2 ** 40)
+        self.user = {}
+        self.serial_at = {}
+        self.poisoned = set()
+        self.page_poison = PagePoison()
+        self.checker = ContractChecker(mode, dram_base, page_limit)
+        self.mode = mode
+        self.reads = ReadScheduler(self.config.interleave, rng)
+        self.read_ids = {}
+        self.read_sequence = 0
+        self.write_addresses = deque()
+        self.write_beats = deque()
+        self.write_burst = []
+        self.write_place = {}
+        self.responses = deque()
+        self.writes_outstanding = 0
+        self.write_count_total = 0
+        self.write_latency_step = 0
+        self.read_count_total = 0
+        self.dropped_ids = set()
+        self.written_blocks = set()
+        self.finished_sequence = -1
+        self.in_reset = True
+        self.unwritten_reads = 0
+        self.new_counts()
+        self.task = cocotb.start_soon(self._run())
+
+    def new_counts(self):
+        self.counts = dict.fromkeys(
+            ("read_bursts", "write_bursts", "read_beats", "read_slverr", "read_decerr",
+             "read_error_bursts", "write_slverr", "write_decerr", "dropped_bursts",
+             "short_bursts", "unknown_ids", "late_beats", "late_bursts", "late_b",
+             "reordered_bursts", "write_beats"), 0)
+
+    def configure(self, mode, dram_base=None, page_limit=None):
+        self.mode = mode
+        self.checker.mode = mode
+        if dram_base is not None:
+            self.checker.dram_base = dram_base
+        if page_limit is not None:
+            self.checker.page_limit = page_limit
+
+    def cycle(self):
+        from cocotb.utils import get_sim_time
+        return int(get_sim_time("ps")) // self.period
+
+    def is_poisoned(self, cell):
+        return cell.serial in self.poisoned
+
+    @property
+    def violations(self):
+        return self.checker.violations
+
+    # Read latency choice
+    def read_target(self, arrival, beats):
+        low = arrival + PUSH_AHEAD + beats - 1
+        high = arrival + READ_LATENCY_MAX
+        setting = self.config.read_latency
+        if setting == "max":
+            return high
+        if setting == "min":
+            return low
+        if setting == "alternate":
+            return high if self.read_count_total % 2 == 0 else low
+        if isinstance(setting, int):
+            return max(low, min(high, arrival + setting))
+        return self.rng.randint(low, high)
+
+    def write_target(self, last_beat):
+        low = last_beat + PUSH_AHEAD
+        high = last_beat + WRITE_RESPONSE_MAX
+        setting = self.config.write_latency
+        if setting == "max":
+            return high
+        if setting == "min":
+            return low
+        if setting == "sweep":
+            self.write_latency_step += 1
+            return low + self.write_latency_step % (high - low + 1)
+        if isinstance(setting, int):
+            return max(low, min(high, last_beat + setting))
+        return self.rng.randint(low, high)
+
+    def error_resp(self):
+        return RESP_SLVERR if self.rng.random() < 0.5 else RESP_DECERR
+
+    # Address channel intake
+    def on_read(self, now, ar):
+        burst_id = int(ar.arid)
+        address = int(ar.araddr)
+        length = int(ar.arlen)
+        self.counts["read_bursts"] += 1
+        self.read_count_total += 1
+        place = self.checker.check_address(now, "AR", burst_id, address, length,
+                                           int(ar.arsize), int(ar.arburst))
+        if len(self.reads) >= MAX_READS_OUTSTANDING:
+            self.checker.violation(now, f"AR id {burst_id}: more than {MAX_READS_OUTSTANDING} reads")
+        beats = length + 1
+        burst = ReadBurst(burst_id, address, beats, now, self.read_target(now, beats),
+                          self.read_sequence)
+        self.read_sequence += 1
+        poisoned_page = False
+        if place is not None:
+            poisoned_page = self.page_poison.read(place[0], place[1])
+        if self.rng.random() < self.config.read_error_burst_rate:
+            burst.resp = self.error_resp()
+            self.counts["read_error_bursts"] += 1
+        for beat in range(beats):
+            if self.config.read_error_beat_rate and self.rng.random() < self.config.read_error_beat_rate:
+                burst.beat_resp[beat] = self.error_resp()
+        dropped = self.read_count_total in self.config.drop_burst_at
+        short = self.read_count_total in self.config.short_burst_at
+        if short:
+            burst.limit = beats - 1
+            self.counts["short_bursts"] += 1
+        for beat in range(beats):
+            beat_address = address + beat * CELL_BYTES
+            if beat_address not in self.serial_at:
+                self.unwritten_reads += 1
+                self.checker.violation(now, f"AR id {burst_id}: beat at 0x{beat_address:x} never written")
+                continue
+            error = burst.resp or burst.beat_resp.get(beat, RESP_OKAY)
+            if poisoned_page or error or dropped or beat >= burst.limit:
+                self.poisoned.add(self.serial_at[beat_address])
+        if dropped:
+            self.counts["dropped_bursts"] += 1
+            self.dropped_ids.add(burst_id)
+            return
+        self.reads.add(burst)
+
+    def on_write_address(self, now, aw):
+        burst_id = int(aw.awid)
+        address = int(aw.awaddr)
+        self.counts["write_bursts"] += 1
+        self.write_count_total += 1
+        place = self.checker.check_address(now, "AW", burst_id, address, int(aw.awlen),
+                                           int(aw.awsize), int(aw.awburst))
+        if burst_id != 0:
+            self.checker.violation(now, f"AW id {burst_id}: every write must use AWID 0")
+        self.writes_outstanding += 1
+        if self.writes_outstanding > MAX_WRITES_OUTSTANDING:
+            self.checker.violation(now, f"more than {MAX_WRITES_OUTSTANDING} writes outstanding")
+        self.write_addresses.append((address, int(aw.awlen) + 1, place))
+
+    def on_write_beat(self, now, w):
+        data = int(w.wdata)
+        strb = int(w.wstrb)
+        if strb != STRB_ALL:
+            self.checker.violation(now, f"WSTRB 0x{strb:x} is not all ones")
+        self.write_burst.append((data, int(w.wuser)))
+        self.counts["write_beats"] += 1
+        if int(w.wlast):
+            self.write_beats.append((now, self.write_burst))
+            self.write_burst = []
+
+    def complete_writes(self, now):
+        while self.write_addresses and self.write_beats:
+            address, beats, place = self.write_addresses.popleft()
+            last_beat, burst = self.write_beats.popleft()
+            if len(burst) != beats:
+                self.checker.violation(last_beat, f"write at 0x{address:x}: {len(burst)} beats, LEN gave {beats}")
+            for index, (data, user) in enumerate(burst):
+                beat_address = address + index * CELL_BYTES
+                self.memory.write(beat_address, data.to_bytes(CELL_BYTES, "little"))
+                self.user[beat_address] = user
+                if self.serial_of is not None:
+                    self.serial_at[beat_address] = self.serial_of(data, user, now, beat_address)
+            generation = 0
+            if place is not None:
+                generation = self.page_poison.written(place[0], place[1])
+                self.written_blocks.add((place[0], generation, place[1]))
+            resp = RESP_OKAY
+            if self.rng.random() < self.config.write_error_rate:
+                resp = self.error_resp()
+            target = max(self.write_target(last_beat), now + PUSH_AHEAD)
+            if self.responses:
+                target = max(target, self.responses[-1][0] + 1)
+            if target > last_beat + WRITE_RESPONSE_MAX:
+                self.checker.violation(now, "write responses queued past the 64-cycle bound")
+            self.responses.append((target, resp, place, generation))
+
+    # Per-cycle response driving
+    async def _run(self):
+        from cocotb.triggers import FallingEdge, First, ReadWrite, RisingEdge
+        edge = RisingEdge(self.clock)
+        while True:
+            await edge
+            await ReadWrite()
+            now = self.cycle()
+            if not int(self.reset.value):
+                if not self.in_reset:
+                    self.enter_reset()
+                continue
+            if self.in_reset:
+                self.leave_reset(now)
+            self.step(now)
+            if (not self.reads and not self.responses and not self.write_addresses
+                    and not self.write_beats and self.ar_sink.empty() and self.aw_sink.empty()
+                    and self.w_sink.empty() and not self.config.unknown_id_at):
+                await First(self.ar_sink.active_event.wait(), self.aw_sink.active_event.wait(),
+                            self.w_sink.active_event.wait(), FallingEdge(self.reset))
+                await ReadWrite()
+                if int(self.reset.value):
+                    self.step(self.cycle())
+
+    def step(self, now, respond=True):
+        while not self.ar_sink.empty():
+            self.on_read(now, self.ar_sink.recv_nowait())
+        while not self.aw_sink.empty():
+            self.on_write_address(now, self.aw_sink.recv_nowait())
+        while not self.w_sink.empty():
+            self.on_write_beat(now, self.w_sink.recv_nowait())
+        self.complete_writes(now)
+        if not respond:
+            return
+        sample = now + PUSH_AHEAD
+        picked = self.reads.pick(sample)
+        if picked is not None:
+            self.send_beat(*picked)
+        elif self.config.unknown_id_at and self.pending_unknown(sample):
+            self.send_unknown(sample)
+        if self.responses and self.responses[0][0] <= sample:
+            _, resp, place, generation = self.responses.popleft()
+            self.writes_outstanding -= 1
+            if resp == RESP_SLVERR:
+                self.counts["write_slverr"] += 1
+            elif resp == RESP_DECERR:
+                self.counts["write_decerr"] += 1
+            if resp and place is not None:
+                self.page_poison.write_failed(place[0], generation, place[1])
+            self.b_source.send_nowait(self.BTransaction(bid=0, bresp=resp))
+        for burst_id, arrival, sample_seen in self.reads.missed:
+            self.checker.violation(sample_seen, f"read id {burst_id} from cycle {arrival} "
+                                   "could not meet its deadline (read demand above one beat per cycle)")
+        self.reads.missed.clear()
+
+    def pending_unknown(self, sample):
+        due = [c for c in self.config.unknown_id_at if c <= sample]
+        if due:
+            self.config.unknown_id_at = tuple(c for c in self.config.unknown_id_at if c > sample)
+            return True
+        return False
+
+    def send_unknown(self, sample):
+        busy = {burst.id for burst in self.reads.bursts} | self.dropped_ids
+        for burst_id in range(AXI_ID_COUNT - 1, -1, -1):
+            if burst_id not in busy:
+                break
+        self.counts["unknown_ids"] += 1
+        self.r_source.send_nowait(self.RTransaction(rid=burst_id, rdata=0, rlast=1, rresp=0, ruser=0))
+
+    def send_beat(self, burst, index):
+        address = burst.address + index * CELL_BYTES
+        data = int.from_bytes(self.memory.read(address, CELL_BYTES), "little")
+        resp = burst.resp or burst.beat_resp.get(index, RESP_OKAY)
+        if resp == RESP_SLVERR:
+            self.counts["read_slverr"] += 1
+        elif resp == RESP_DECERR:
+            self.counts["read_decerr"] += 1
+        self.counts["read_beats"] += 1
+        last = 1 if index == burst.beats - 1 else 0
+        if last:
+            if burst.sequence < self.finished_sequence:
+                self.counts["reordered_bursts"] += 1
+            self.finished_sequence = max(self.finished_sequence, burst.sequence)
+        self.r_source.send_nowait(self.RTransaction(rid=burst.id, rdata=data, rlast=last, rresp=resp,
+                                                    ruser=self.user.get(address, 0)))
+
+    # Reset
+    def enter_reset(self):
+        self.in_reset = True
+        if self.config.replay_after_reset:
+            # Keep driving what was in flight so it lands in the first cycles after reset
+            for burst in list(self.reads.bursts):
+                while burst.sent < burst.limit:
+                    index = burst.sent
+                    burst.sent += 1
+                    self.send_beat(burst, index)
+                    self.counts["late_beats"] += 1
+                self.counts["late_bursts"] += 1
+            for _ in self.responses:
+                self.b_source.send_nowait(self.BTransaction(bid=0, bresp=RESP_OKAY))
+                self.counts["late_b"] += 1
+            late = {k: self.counts[k] for k in ("late_beats", "late_bursts", "late_b")}
+        else:
+            self.r_source.clear()
+            self.b_source.clear()
+            late = None
+        self.reads.clear()
+        self.responses.clear()
+        self.write_addresses.clear()
+        self.write_beats.clear()
+        self.write_burst = []
+        self.writes_outstanding = 0
+        self.new_counts()
+        if late:
+            self.counts.update(late)
+
+    def leave_reset(self, now):
+        # The reset is released just after the edge seen here, so the first cycle out of reset is the next one
+        self.in_reset = False
+        self.checker.reset_release = now + 1
+
+    def claimed_blocks(self):
+        """Blocks written to DRAM that never came back by a read."""
+        return len(self.written_blocks - self.page_poison.read_blocks)
+
+    def summary(self):
+        return ", ".join(f"{key} {value}" for key, value in self.counts.items() if value)

@@ -1,0 +1,249 @@
+"""Transaction-level reference model of the packet buffer manager."""
+
+from collections import deque
+from dataclasses import dataclass
+
+CELL_BYTES = 128
+CELL_BITS = CELL_BYTES * 8
+QUEUE_BITS = 9
+TAG_BITS = 16
+TAG_MASK = (1 << TAG_BITS) - 1
+STATUS_SHIFT = 16
+
+EGRESS_DELAY = 4
+REQUESTABLE_LAG = 3
+
+PAGE_BYTES = 64 * 1024
+PAGE_COUNT = 32768
+REGION_BYTES = 2 * 1024 * 1024 * 1024
+
+MAX_READS_OUTSTANDING = 32
+MAX_WRITES_OUTSTANDING = 32
+READ_LATENCY_MAX = 128
+WRITE_RESPONSE_MAX = 64
+ACCEPTANCE_STALL_RUN = 16
+ACCEPTANCE_STALL_WINDOW = 1024
+RESET_QUIET_CYCLES = 129
+SLOTS = 4096
+LATENCY_COVER = 208
+
+# Output status codes
+STATUS_OK = 0
+STATUS_POISONED = 1
+STATUS_EMPTY = 2
+STATUS_INVALID = 3
+STATUS_FLUSHED = 4
+
+STATUS_NAMES = {
+    STATUS_OK: "ok",
+    STATUS_POISONED: "poisoned",
+    STATUS_EMPTY: "empty",
+    STATUS_INVALID: "invalid",
+    STATUS_FLUSHED: "flushed",
+}
+
+# Drop causes
+DROP_INVALID = "invalid"
+DROP_FLUSHING = "flushing"
+
+
+@dataclass(frozen=True)
+class Mode:
+    number: int
+    queues: int
+    block: int
+    blocks_per_page: int
+    delay_entries: int
+    head_bound: int
+
+    @property
+    def cell_delay(self):
+        return self.delay_entries + EGRESS_DELAY
+
+    @property
+    def block_bytes(self):
+        return self.block * CELL_BYTES
+
+
+MODES = (
+    Mode(0, 512, 8, 64, 3800, 3800),
+    Mode(1, 256, 16, 32, 4064, 4064),
+    Mode(2, 64, 4, 128, 132, SLOTS),
+)
+
+
+class Cell:
+    __slots__ = ("serial", "queue", "tag", "data", "cycle")
+
+    def __init__(self, serial, queue, tag, data, cycle):
+        self.serial = serial
+        self.queue = queue
+        self.tag = tag
+        self.data = data
+        self.cycle = cycle
+
+    def __repr__(self):
+        return f"Cell(serial={self.serial}, queue={self.queue}, tag=0x{self.tag:04x}, cycle={self.cycle})"
+
+
+class Expected:
+    """One expected output transfer, in request order."""
+
+    __slots__ = ("index", "cycle", "queue", "status", "cell", "target", "exit_cycle")
+
+    def __init__(self, index, cycle, queue, status, cell, target):
+        self.index = index
+        self.cycle = cycle
+        self.queue = queue
+        self.status = status
+        self.cell = cell
+        self.target = target
+        self.exit_cycle = None
+
+    def __repr__(self):
+        return (f"Expected(index={self.index}, request_cycle={self.cycle}, queue={self.queue}, "
+                f"status={STATUS_NAMES[self.status]}, cell={self.cell})")
+
+
+class PbmModel:
+    """Per-queue FIFOs, requestability, output order and fixed-delay timing.
+
+    Feed events in cycle order. For every cycle in which deq_ready is high,
+    call step() once, passing the queue of the request accepted in that cycle
+    (or None); cells accepted in the same cycle may be given before or after.
+    """
+
+    def __init__(self, mode=0):
+        self.mode = MODES[mode]
+        self.serial = 0
+        self.reset()
+
+    def reset(self):
+        self.queues = [deque() for _ in range(max(m.queues for m in MODES))]
+        self.flushing = set()
+        self.expected = deque()
+        self.in_line = deque()
+        self.request_index = 0
+        self.advance_count = 0
+        self.counts = dict.fromkeys(
+            ("cells_accepted", "cells_stored", "drop_invalid", "drop_flushing",
+             "requests_accepted", "requests_real", "refused_empty", "refused_invalid",
+             "refused_flushed"), 0)
+        self.stored_per_queue = [0] * len(self.queues)
+
+    def set_mode(self, mode):
+        """Apply a mode change; it is only accepted while the buffer is drained."""
+        if self.buffered() or self.in_line:
+            raise ValueError("mode change with cells or requests outstanding")
+        self.mode = MODES[mode]
+
+    def buffered(self):
+        return sum(len(q) for q in self.queues)
+
+    # Flush bookkeeping
+    def start_flush(self, queue):
+        self.flushing.add(queue)
+
+    def end_flush(self, queue):
+        self.flushing.discard(queue)
+        self.queues[queue].clear()
+
+    # Intake
+    def accept_cell(self, cycle, queue, tag, data):
+        """Record a cell accepted on s_axis; return the stored Cell or a drop cause."""
+        self.counts["cells_accepted"] += 1
+        if queue >= self.mode.queues:
+            self.counts["drop_invalid"] += 1
+            return DROP_INVALID
+        if queue in self.flushing:
+            self.counts["drop_flushing"] += 1
+            return DROP_FLUSHING
+        cell = Cell(self.serial, queue, tag & TAG_MASK, data, cycle)
+        self.serial += 1
+        self.queues[queue].append(cell)
+        self.counts["cells_stored"] += 1
+        self.stored_per_queue[queue] += 1
+        return cell
+
+    def requestable(self, queue, cycle):
+        """Cells of queue that a request accepted in cycle would find."""
+        if queue >= self.mode.queues or queue in self.flushing:
+            return 0
+        cells = self.queues[queue]
+        count = len(cells)
+        limit = cycle - REQUESTABLE_LAG
+        index = count - 1
+        while index >= 0 and cells[index].cycle > limit:
+            index -= 1
+        return index + 1
+
+    def classify(self, queue, cycle):
+        if queue >= self.mode.queues:
+            return STATUS_INVALID
+        if queue in self.flushing:
+            return STATUS_FLUSHED
+        if self.requestable(queue, cycle) == 0:
+            return STATUS_EMPTY
+        return STATUS_OK
+
+    # Requests and the delay line
+    def step(self, cycle, request_queue=None):
+        """Account one cycle with deq_ready high; return the new Expected if any."""
+        self.advance_count += 1
+        entry = None
+        if request_queue is not None:
+            entry = self._accept_request(cycle, request_queue)
+        line = self.in_line
+        while line and line[0].target <= self.advance_count:
+            line.popleft().exit_cycle = cycle
+        return entry
+
+    def _accept_request(self, cycle, queue):
+        status = self.classify(queue, cycle)
+        cell = None
+        self.counts["requests_accepted"] += 1
+        if status == STATUS_OK:
+            cell = self.queues[queue].popleft()
+            self.counts["requests_real"] += 1
+        elif status == STATUS_EMPTY:
+            self.counts["refused_empty"] += 1
+        elif status == STATUS_INVALID:
+            self.counts["refused_invalid"] += 1
+        else:
+            self.counts["refused_flushed"] += 1
+        entry = Expected(self.request_index, cycle, queue, status, cell,
+                         self.advance_count + self.mode.delay_entries)
+        self.request_index += 1
+        self.expected.append(entry)
+        self.in_line.append(entry)
+        return entry
+
+    def pending_outputs(self):
+        return len(self.expected)
+
+    def pop_expected(self):
+        return self.expected.popleft() if self.expected else None
+
+    def peek_expected(self):
+        return self.expected[0] if self.expected else None
+
+
+def dram_address(dram_base, mode, page, block):
+    """Byte address of one block, from the memory controller contract."""
+    return dram_base * REGION_BYTES + page * PAGE_BYTES + block * mode.block_bytes
+
+
+def decode_address(address, dram_base, mode):
+    """Return (page, block, beat) of a byte address, or None when out of the region."""
+    offset = address - dram_base * REGION_BYTES
+    if offset < 0 or offset >= REGION_BYTES or offset % CELL_BYTES:
+        return None
+    page, within = divmod(offset, PAGE_BYTES)
+    block, beat_bytes = divmod(within, mode.block_bytes)
+    if block >= mode.blocks_per_page:
+        return None
+    return page, block, beat_bytes // CELL_BYTES
+
+
+def output_user(status, tag):
+    return (status << STATUS_SHIFT) | (tag & TAG_MASK)

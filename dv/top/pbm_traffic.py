@@ -1,0 +1,281 @@
+"""Arrival and departure patterns for top-level tests."""
+
+from collections import deque
+
+from pbm_model import REQUESTABLE_LAG
+
+LINE_RATE = 0.977
+
+
+class QueueSet:
+    """Set of queue numbers with constant-time random choice."""
+
+    def __init__(self):
+        self.items = []
+        self.position = {}
+
+    def __len__(self):
+        return len(self.items)
+
+    def __contains__(self, item):
+        return item in self.position
+
+    def add(self, item):
+        if item not in self.position:
+            self.position[item] = len(self.items)
+            self.items.append(item)
+
+    def discard(self, item):
+        index = self.position.pop(item, None)
+        if index is None:
+            return
+        last = self.items.pop()
+        if index < len(self.items):
+            self.items[index] = last
+            self.position[last] = index
+
+    def choice(self, rng):
+        return self.items[int(rng.random() * len(self.items))]
+
+    def clear(self):
+        self.items.clear()
+        self.position.clear()
+
+
+class Availability:
+    """Requestable cells per queue, as the egress scheduler of the test sees them.
+
+    A cell accepted in cycle t becomes requestable for a request accepted in
+    t + 3; a request issued by the test claims one cell when it is driven.
+    """
+
+    def __init__(self, queues):
+        self.count = [0] * queues
+        self.ready = QueueSet()
+        self.incoming = deque()
+        self.backlog = 0
+
+    def reset(self):
+        self.count = [0] * len(self.count)
+        self.ready.clear()
+        self.incoming.clear()
+        self.backlog = 0
+
+    def resize(self, queues):
+        self.count = [0] * queues
+        self.reset()
+
+    def stored(self, cycle, queue):
+        self.incoming.append((cycle + REQUESTABLE_LAG, queue))
+        self.backlog += 1
+
+    def advance(self, request_cycle):
+        """Make visible every cell that a request in request_cycle can see."""
+        incoming = self.incoming
+        while incoming and incoming[0][0] <= request_cycle:
+            _, queue = incoming.popleft()
+            self.count[queue] += 1
+            self.ready.add(queue)
+
+    def claim(self, queue):
+        self.count[queue] -= 1
+        self.backlog -= 1
+        if self.count[queue] == 0:
+            self.ready.discard(queue)
+
+
+class Pattern:
+    """Arrival queue choice and departure choice; None means idle."""
+
+    name = "pattern"
+
+    def __init__(self, queues, rng, rate_in=LINE_RATE, rate_out=LINE_RATE):
+        self.queues = queues
+        self.rng = rng
+        self.rate_in = rate_in
+        self.rate_out = rate_out
+
+    def arrival(self, cycle):
+        if self.rng.random() >= self.rate_in:
+            return None
+        return self.pick_arrival()
+
+    def departure(self, cycle, available):
+        if not available.ready or self.rng.random() >= self.rate_out:
+            return None
+        return self.pick_departure(available)
+
+    def pick_arrival(self):
+        return int(self.rng.random() * self.queues)
+
+    def pick_departure(self, available):
+        return available.ready.choice(self.rng)
+
+
+class Uniform(Pattern):
+    name = "uniform"
+
+
+class HotSpot(Pattern):
+    """A few hot queues take a fixed share of arrivals and departures."""
+
+    name = "hot-spot"
+
+    def __init__(self, queues, rng, hot=4, share=0.5, **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.hot = sorted(rng.sample(range(queues), hot))
+        self.share = share
+
+    def pick_arrival(self):
+        if self.rng.random() < self.share:
+            return self.hot[int(self.rng.random() * len(self.hot))]
+        return int(self.rng.random() * self.queues)
+
+    def pick_departure(self, available):
+        if self.rng.random() < self.share:
+            hot = [q for q in self.hot if available.count[q] > 0]
+            if hot:
+                return hot[int(self.rng.random() * len(hot))]
+        return available.ready.choice(self.rng)
+
+
+class FillDrain(Pattern):
+    """Arrivals in turn over every queue; departures empty one queue at a time."""
+
+    name = "fill-drain"
+
+    def __init__(self, queues, rng, **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.next_arrival = 0
+        self.draining = 0
+
+    def pick_arrival(self):
+        queue = self.next_arrival
+        self.next_arrival = (queue + 1) % self.queues
+        return queue
+
+    def pick_departure(self, available):
+        if available.count[self.draining] == 0:
+            for step in range(1, self.queues + 1):
+                queue = (self.draining + step) % self.queues
+                if available.count[queue] > 0:
+                    self.draining = queue
+                    break
+        return self.draining
+
+
+class Single(Pattern):
+    """Every cell and request on one queue."""
+
+    name = "single"
+
+    def __init__(self, queues, rng, queue=0, **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.queue = queue
+
+    def pick_arrival(self):
+        return self.queue
+
+    def pick_departure(self, available):
+        return self.queue if available.count[self.queue] > 0 else None
+
+
+class Phases:
+    """Fill with arrivals only, run both directions, then drain."""
+
+    def __init__(self, pattern, fill, run, drain=True):
+        self.pattern = pattern
+        self.fill_end = fill
+        self.run_end = fill + run
+        self.drain = drain
+        self.start = 0
+
+    def arrival(self, cycle):
+        if cycle - self.start >= self.run_end:
+            return None
+        return self.pattern.arrival(cycle)
+
+    def departure(self, cycle, available):
+        elapsed = cycle - self.start
+        if elapsed < self.fill_end:
+            return None
+        if elapsed >= self.run_end and not self.drain:
+            return None
+        return self.pattern.departure(cycle, available)
+
+    def arrivals_done(self, cycle):
+        return cycle - self.start >= self.run_end
+
+
+def pause_bursts(rng, low_share, mean_run=8):
+    """TREADY pattern: random low runs taking about low_share of cycles."""
+    while True:
+        run = 1 + int(rng.expovariate(1.0 / mean_run))
+        high = 1 + int(rng.expovariate(low_share / (mean_run * (1 - low_share))))
+        for _ in range(high):
+            yield True
+        for _ in range(run):
+            yield False
+
+
+class Alternating(Pattern):
+    """Departures alternate between deep queues (DRAM reads) and fresh queues (transfers).
+
+    The lower half of the queues is filled deep first. During a read phase
+    requests go to the deep half while cells arrive for the fresh half; during
+    a transfer phase requests go to the fresh half while the deep half is
+    refilled.
+    """
+
+    name = "alternating"
+
+    def __init__(self, queues, rng, period=128, **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.half = queues // 2
+        self.period = period
+        self.start = None
+
+    def reading(self, cycle):
+        if self.start is None:
+            self.start = cycle
+        return ((cycle - self.start) // self.period) % 2 == 0
+
+    def arrival(self, cycle):
+        if self.rng.random() >= self.rate_in:
+            return None
+        offset = self.half if self.start is not None and self.reading(cycle) else 0
+        return offset + int(self.rng.random() * self.half)
+
+    def departure(self, cycle, available):
+        if self.rng.random() >= self.rate_out:
+            return None
+        low = 0 if self.reading(cycle) else self.half
+        for _ in range(8):
+            queue = low + int(self.rng.random() * self.half)
+            if available.count[queue] > 0:
+                return queue
+        for queue in available.ready.items:
+            if low <= queue < low + self.half:
+                return queue
+        return None
+
+
+class Scripted:
+    """Cells and requests at given cycles, counted from the start of the run."""
+
+    name = "scripted"
+
+    def __init__(self, arrivals, departures):
+        self.arrivals = arrivals
+        self.departures = departures
+        self.start = 0
+        self.end = max(list(arrivals) + list(departures)) + 1
+
+    def arrival(self, cycle):
+        return self.arrivals.get(cycle - self.start)
+
+    def departure(self, cycle, available):
+        return self.departures.get(cycle - self.start)
+
+    def arrivals_done(self, cycle):
+        return cycle - self.start >= self.end

@@ -1,0 +1,48 @@
+"""Memory errors and broken memory-contract responses at the top level."""
+
+import cocotb
+
+from pbm_env import TestFailure, run_case, seed_name
+from pbm_memory import ShimConfig
+from pbm_traffic import Uniform
+
+
+async def faulty_memory(dut, name, config, run=20_000, default_seed="maple"):
+    env = await run_case(dut, seed_name(name, default_seed), 0, Uniform, run, fill=6_000,
+                         shim=config, fixed_delay=False)
+    env.log.info(f"[{env.seed}] poisoned outputs {env.scoreboard.poisoned_outputs}; "
+                 f"memory {env.shim.summary()}")
+    return env
+
+
+@cocotb.test()
+async def memory_read_errors(dut):
+    """SLVERR and DECERR on single read beats and on whole read bursts."""
+    env = await faulty_memory(dut, "memory-read-errors",
+                              ShimConfig(read_error_beat_rate=0.01, read_error_burst_rate=0.01))
+    if env.scoreboard.poisoned_outputs == 0:
+        raise TestFailure(f"[{env.seed}] no poisoned cell left; the case was not exercised")
+
+
+@cocotb.test()
+async def memory_write_errors(dut):
+    """SLVERR and DECERR on write responses poison the rest of the page."""
+    await faulty_memory(dut, "memory-write-errors", ShimConfig(write_error_rate=0.03))
+
+
+@cocotb.test()
+async def dr8_dropped_read_burst(dut):
+    """DR-8: two read bursts never return; their beats land poisoned after the deadline."""
+    await faulty_memory(dut, "dr8-dropped-burst", ShimConfig(drop_burst_at=(40, 400)))
+
+
+@cocotb.test()
+async def dr8_short_read_burst(dut):
+    """DR-8: a read burst stops one beat short."""
+    await faulty_memory(dut, "dr8-short-burst", ShimConfig(short_burst_at=(60,)))
+
+
+@cocotb.test()
+async def dr8_unknown_read_id(dut):
+    """DR-8: read beats with an ID that is not outstanding are ignored and counted."""
+    await faulty_memory(dut, "dr8-unknown-id", ShimConfig(unknown_id_at=(9_000, 9_500, 12_000)))

@@ -1,0 +1,134 @@
+"""Top-level cases for the design-review findings."""
+
+import cocotb
+
+from pbm_env import (REG_HEAD_OCCUPANCY, REG_HIGH_WATERMARK, REG_LAZY_THRESHOLD, fill_cycles,
+                     run_case, seed_name)
+from pbm_memory import ShimConfig
+from pbm_model import MODES
+from pbm_traffic import Alternating, FillDrain, Single, Uniform
+
+PAUSE_START = 20_000
+PAUSE_CYCLES = 5_000
+
+
+def pause_window(start, length):
+    """TREADY high, then low for length cycles, then high again."""
+    def make(env):
+        def pattern():
+            for _ in range(start):
+                yield True
+            for _ in range(length):
+                yield False
+            while True:
+                yield True
+        return pattern()
+    return make
+
+
+async def watch_pause(env, start, length, samples):
+    """Read HEAD_OCCUPANCY inside the pause, after in-flight reads have landed."""
+    await env.wait_cycles(start + 400)
+    samples.append(await env.read_register(REG_HEAD_OCCUPANCY))
+    await env.wait_cycles(length - 500)
+    samples.append(await env.read_register(REG_HEAD_OCCUPANCY))
+
+
+async def tready_pause(dut, name, mode, default_seed):
+    samples = []
+    start = fill_cycles(MODES[mode]) + PAUSE_START
+
+    async def setup(env):
+        cocotb.start_soon(watch_pause(env, start, PAUSE_CYCLES, samples))
+
+    def growth(env):
+        env.log.info(f"[{env.seed}] head occupancy in the pause: {samples}")
+        if len(samples) != 2:
+            env.problem(env.cycle, None, "two head occupancy samples in the pause", f"{samples}")
+        elif samples[1] > samples[0]:
+            env.problem(env.cycle, None, f"no head growth in the pause from {samples[0]}",
+                        f"{samples[1]}")
+
+    await run_case(dut, seed_name(name, default_seed), mode, Uniform, 40_000,
+                   tready=pause_window(start, PAUSE_CYCLES), fixed_delay=False, setup=setup,
+                   before_end=growth)
+
+
+@cocotb.test()
+async def dr1_tready_pause_mode0(dut):
+    """DR-1: TREADY low for 5,000 cycles in mid-traffic, mode 0."""
+    await tready_pause(dut, "dr1-tready-pause-mode0", 0, "beech")
+
+
+@cocotb.test()
+async def dr1_tready_pause_mode1(dut):
+    """DR-1: TREADY low for 5,000 cycles in mid-traffic, mode 1."""
+    await tready_pause(dut, "dr1-tready-pause-mode1", 1, "beech")
+
+
+@cocotb.test()
+async def dr2_read_transfer_phases_mode0(dut):
+    """DR-2: 16 read grants then 16 transfer grants, memory at maximum latency, mode 0."""
+    await run_case(dut, seed_name("dr2-phases-mode0", "cedar"), 0,
+                   lambda queues, rng: Alternating(queues, rng, period=16 * MODES[0].block), 30_000,
+                   fill=int(4 * MODES[0].block * MODES[0].queues / 2 / 0.977),
+                   shim=ShimConfig(read_latency="max", write_latency="max"))
+
+
+@cocotb.test()
+async def dr2_read_transfer_phases_mode1(dut):
+    """DR-2: alternating read-heavy and transfer-heavy phases at maximum latency, mode 1."""
+    await run_case(dut, seed_name("dr2-phases-mode1", "cedar"), 1,
+                   lambda queues, rng: Alternating(queues, rng, period=16 * MODES[1].block), 30_000,
+                   fill=int(4 * MODES[1].block * MODES[1].queues / 2 / 0.977),
+                   shim=ShimConfig(read_latency="max", write_latency="max"))
+
+
+async def eager_writeback(env):
+    await env.write_register(REG_LAZY_THRESHOLD, 0)
+    await env.write_register(REG_HIGH_WATERMARK, 0)
+
+
+async def bresp_during_transfer(dut, name, latency, default_seed):
+    env = await run_case(dut, seed_name(name, default_seed), 0,
+                         lambda queues, rng: Single(queues, rng, queue=5), 30_000, fill=200,
+                         shim=ShimConfig(read_latency="random", write_latency=latency),
+                         setup=eager_writeback)
+    claimed = env.shim.claimed_blocks()
+    env.log.info(f"[{env.seed}] blocks written {env.shim.counts['write_bursts']}, "
+                 f"taken by transfers before or without a read {claimed}")
+    if claimed == 0:
+        raise AssertionError(f"[{env.seed}] no written block was taken by a transfer; "
+                             "the case was not exercised")
+
+
+@cocotb.test()
+async def dr3_bresp_sweep_during_claimed_transfer(dut):
+    """DR-3: write responses at every latency from 2 to 64 cycles while blocks are claimed."""
+    await bresp_during_transfer(dut, "dr3-bresp-sweep", "sweep", "dogwood")
+
+
+@cocotb.test()
+async def dr3_bresp_max_during_claimed_transfer(dut):
+    """DR-3: write responses at the 64-cycle limit so grants reach blocks first."""
+    await bresp_during_transfer(dut, "dr3-bresp-max", "max", "dogwood")
+
+
+async def fill_drain_at_limits(dut, name, mode, default_seed):
+    env = await run_case(dut, seed_name(name, default_seed), mode, FillDrain, 60_000,
+                         shim=ShimConfig(read_latency="max", write_latency="max", stall="max"))
+    beats = env.shim.counts["write_beats"]
+    env.log.info(f"[{env.seed}] W beats {beats} over {env.cycle} cycles "
+                 f"({beats / max(env.cycle, 1):.3f} per cycle)")
+
+
+@cocotb.test()
+async def dr10_fill_drain_limits_mode0(dut):
+    """DR-10/DR-12: fill-then-drain with the memory at its latency and stall limits, mode 0."""
+    await fill_drain_at_limits(dut, "dr10-fill-drain-mode0", 0, "elm")
+
+
+@cocotb.test()
+async def dr10_fill_drain_limits_mode1(dut):
+    """DR-10/DR-12: fill-then-drain with the memory at its latency and stall limits, mode 1."""
+    await fill_drain_at_limits(dut, "dr10-fill-drain-mode1", 1, "elm")

@@ -1,0 +1,48 @@
+"""Use case 1: full-rate buffering with no miss in the lookahead modes."""
+
+import cocotb
+
+from pbm_env import run_case, seed_name
+from pbm_traffic import FillDrain, HotSpot, Uniform
+
+RUN_CYCLES = 100_000
+
+
+async def full_rate(dut, name, mode, pattern, default_seed):
+    await run_case(dut, seed_name(name, default_seed), mode, pattern, RUN_CYCLES)
+
+
+@cocotb.test()
+async def uc1_mode0_uniform(dut):
+    """Mode 0, uniform arrivals and departures at 97.7% for 100,000 cycles."""
+    await full_rate(dut, "uc1-mode0-uniform", 0, Uniform, "aster")
+
+
+@cocotb.test()
+async def uc1_mode0_hot_spot(dut):
+    """Mode 0, four hot queues take half of the traffic."""
+    await full_rate(dut, "uc1-mode0-hot-spot", 0, HotSpot, "aster")
+
+
+@cocotb.test()
+async def uc1_mode0_fill_drain(dut):
+    """Mode 0, every queue filled, then drained one queue at a time."""
+    await full_rate(dut, "uc1-mode0-fill-drain", 0, FillDrain, "aster")
+
+
+@cocotb.test()
+async def uc1_mode1_uniform(dut):
+    """Mode 1, uniform arrivals and departures at 97.7% for 100,000 cycles."""
+    await full_rate(dut, "uc1-mode1-uniform", 1, Uniform, "aster")
+
+
+@cocotb.test()
+async def uc1_mode1_hot_spot(dut):
+    """Mode 1, four hot queues take half of the traffic."""
+    await full_rate(dut, "uc1-mode1-hot-spot", 1, HotSpot, "aster")
+
+
+@cocotb.test()
+async def uc1_mode1_fill_drain(dut):
+    """Mode 1, every queue filled, then drained one queue at a time."""
+    await full_rate(dut, "uc1-mode1-fill-drain", 1, FillDrain, "aster")
