@@ -376,9 +376,303 @@ AR, holds BREADY and RREADY high, and counts any response as late.
 Registers
 ---------
 
-The register map is listed in the Registers section of this document, which
-is completed together with the counters. Every register is 32 bits wide.
-An access to an unmapped address completes with ``pslverr_o`` high.
+The registers sit on the APB4 port. Every register is 32 bits wide at a
+word-aligned offset, and bits not listed read as zero. A transfer completes
+with no wait state, except a ``QUEUE_OCCUPANCY`` read, which holds
+``pready_o`` low for two cycles. An access to an unmapped or unaligned address
+completes with ``pslverr_o`` high and has no effect. A write to a read-only
+register is ignored. ``pprot_i`` is ignored.
+
+A read returns the value the register held at the start of the setup cycle
+of the transfer. An event in the setup or access cycle is therefore not yet
+included, which is the rule behind the collisions listed below for counters.
+A write takes effect at the end of its access cycle. Byte lanes with a low
+``pstrb_i`` bit are left unchanged in the read-write registers and clear
+nothing in ``ERROR_STATUS``. A write to ``MODE`` or ``FLUSH`` acts only when
+all four strobes are high, and is ignored otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5042_4D01
+     - Block identifier.
+   * - 0x004
+     - ``MODE``
+     - RW
+     - 0
+     - Bits 1:0 select the mode (0, 1 or 2). See Mode change and below.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0x1
+     - Block status, fields below.
+   * - 0x00C
+     - ``LAZY_THRESHOLD``
+     - RW
+     - 1024
+     - Bits 12:0. Total tail cells at or above which full blocks are written
+       to DRAM.
+   * - 0x010
+     - ``HIGH_WATERMARK``
+     - RW
+     - 3072
+     - Bits 12:0. Total tail cells above which a queue with uncovered
+       requests is also written back.
+   * - 0x018
+     - ``DRAM_BASE``
+     - RW
+     - 0
+     - Bits 8:0. Base of the DRAM region in units of 2 GiB (address bits
+       39 to 31).
+   * - 0x01C
+     - ``PAGE_LIMIT``
+     - RW
+     - 32768
+     - Bits 15:0. Number of DRAM pages the block may use. A value above
+       32,768 reads back as written and acts as 32,768.
+   * - 0x020
+     - ``FREE_PAGES``
+     - RO
+     - 32768
+     - Bits 15:0. DRAM pages on the free list.
+   * - 0x024
+     - ``ERROR_STATUS``
+     - W1C
+     - 0
+     - Sticky error bits, fields below. Writing 1 clears a bit.
+   * - 0x028
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Bits 10:0, one enable per ``ERROR_STATUS`` bit.
+   * - 0x02C
+     - ``FLUSH``
+     - RW
+     - 0
+     - Flush command and state, fields below.
+   * - 0x030
+     - ``TAIL_OCCUPANCY``
+     - RO
+     - 0
+     - Bits 12:0. Tail SRAM slots in use.
+   * - 0x034
+     - ``TAIL_HIGH_WATER``
+     - RO
+     - 0
+     - Bits 12:0. Highest ``TAIL_OCCUPANCY`` since reset.
+   * - 0x038
+     - ``HEAD_OCCUPANCY``
+     - RO
+     - 0
+     - Bits 12:0. Head SRAM slots in use: cells, slots reserved for a DRAM
+       read, and slots of a flushed queue not yet returned to the free lists.
+   * - 0x03C
+     - ``HEAD_HIGH_WATER``
+     - RO
+     - 0
+     - Bits 12:0. Highest ``HEAD_OCCUPANCY`` since reset. A mode change does
+       not clear it.
+   * - 0x100 to 0x15C
+     - Counters
+     - RO
+     - 0
+     - Event counters, listed below.
+   * - 0x800 + 4q
+     - ``QUEUE_OCCUPANCY[q]``
+     - RO
+     - 0
+     - Bits 24:0. Cells of queue q held in the block, for q from 0 to 511.
+
+``STATUS`` fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - idle
+     - No cell buffered, no request in the delay line, no AXI transaction
+       outstanding and no flush active.
+   * - 1
+     - mode change
+     - A mode change is in progress.
+   * - 2
+     - flush active
+     - A flush has been started and has not ended (``FLUSH`` bit 31).
+   * - 3
+     - pages exhausted
+     - No DRAM page can be allocated.
+
+``ERROR_STATUS`` fields. A bit is set in every cycle its event occurs, and a
+bit set in the cycle of a write that clears it stays set. The fatal bits
+report a memory controller that broke its contract, after which you should
+reset the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - mode refused
+     - a ``MODE`` write is refused
+   * - 1
+     - read error
+     - a read beat returns RRESP SLVERR or DECERR
+   * - 2
+     - write error
+     - a write response returns BRESP SLVERR or DECERR
+   * - 3
+     - contract violation (fatal)
+     - an R or B arrives with an ID or beat count that is not outstanding
+   * - 4
+     - read time-out (fatal)
+     - a read burst is incomplete 16 cycles after its deadline
+   * - 5
+     - write time-out (fatal)
+     - a write response is missing 16 cycles after its deadline
+   * - 6
+     - late response
+     - a response arrives in the 129 cycles after reset, or for a read or
+       write that has passed its deadline
+   * - 7
+     - pages exhausted
+     - no DRAM page can be allocated
+   * - 8
+     - head miss
+     - a real request's cell is not in the head SRAM when it leaves the delay
+       line
+   * - 9
+     - tail overflow
+     - a cell is dropped because the tail SRAM is full while pages are free
+   * - 10
+     - flush refused
+     - a flush start is written while a flush is active or a mode change is
+       in progress
+
+``irq_o`` is high one cycle after any bit is set in both ``ERROR_STATUS`` and
+``IRQ_ENABLE``, and low one cycle after no such bit remains.
+
+``FLUSH`` fields. A write with bit 31 set starts a flush of the queue in
+bits 8:0 (see Flush). A write with bit 31 low does nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Write
+     - Read
+   * - 31
+     - 1 starts a flush
+     - 1 while the flush runs
+   * - 8:0
+     - queue to flush
+     - queue of the last flush started
+
+A start written while a flush runs or a mode change is in progress is
+ignored and sets ``ERROR_STATUS`` bit 10.
+
+``MODE`` writes. An accepted write (see Mode change) holds ``STATUS`` bit 1
+high for 5 cycles from the cycle after the write. A write of a value above 2
+is refused like one that arrives while the block is busy, and so is a write
+during a mode change.
+
+The counters are 32 bits wide, count one per event and wrap to zero. A mode
+change does not clear them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x100
+     - ``CELLS_ACCEPTED``
+     - cells accepted on s_axis, stored or dropped
+   * - 0x104
+     - ``CELLS_DEPARTED``
+     - cells sent on m_axis with status ok or poisoned
+   * - 0x108
+     - ``DROP_INVALID``
+     - cells dropped for an invalid queue
+   * - 0x10C
+     - ``DROP_FLUSHING``
+     - cells dropped for a queue being flushed
+   * - 0x110
+     - ``DROP_TAIL_OVERFLOW``
+     - cells dropped as tail overflow
+   * - 0x114
+     - ``DROP_BUFFER_FULL``
+     - cells dropped as buffer full
+   * - 0x118
+     - ``REQUESTS_ACCEPTED``
+     - requests accepted, real or refused
+   * - 0x11C
+     - ``REFUSED_EMPTY``
+     - requests refused as empty
+   * - 0x120
+     - ``REFUSED_INVALID``
+     - requests refused as invalid
+   * - 0x124
+     - ``REFUSED_FLUSHED``
+     - requests refused as flushed
+   * - 0x128
+     - ``HEAD_MISSES``
+     - head misses
+   * - 0x12C
+     - ``POISONED_SENT``
+     - cells sent on m_axis with status poisoned
+   * - 0x130
+     - ``READ_SLVERR``
+     - read beats with RRESP SLVERR
+   * - 0x134
+     - ``READ_DECERR``
+     - read beats with RRESP DECERR
+   * - 0x138
+     - ``WRITE_SLVERR``
+     - write responses with BRESP SLVERR
+   * - 0x13C
+     - ``WRITE_DECERR``
+     - write responses with BRESP DECERR
+   * - 0x140
+     - ``CONTRACT_VIOLATIONS``
+     - R or B transfers with an ID or beat count that is not outstanding
+   * - 0x144
+     - ``LATE_RESPONSES``
+     - late responses (``ERROR_STATUS`` bit 6)
+   * - 0x148
+     - ``READ_BURSTS``
+     - read bursts issued on AR
+   * - 0x14C
+     - ``WRITE_BURSTS``
+     - write bursts issued on AW
+   * - 0x150
+     - ``FLUSHES``
+     - flushes ended
+   * - 0x154
+     - ``MODE_REFUSED``
+     - refused ``MODE`` writes
+   * - 0x158
+     - ``READ_TIMEOUTS``
+     - read bursts that passed their deadline
+   * - 0x15C
+     - ``WRITE_TIMEOUTS``
+     - write responses that passed their deadline
+
+A ``QUEUE_OCCUPANCY`` read takes the queue from its address in the setup
+cycle and returns the count two cycles after the first access cycle. A queue
+at or above the mode's queue count reads zero.
 
 Collisions
 ----------
