@@ -1,8 +1,12 @@
 // Page chains, page free list and flush sequencing
 
+`include "pbm_assert.svh"
+
 module pbm_page_alloc
   import pbm_pkg::*;
-(
+#(
+    parameter int unsigned FLUSH_HOLD_CYCLES = 16
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -27,5 +31,603 @@ module pbm_page_alloc
 
     output logic idle_o
 );
+
+  localparam int unsigned PREFETCH_PAGES = 2;
+  localparam int unsigned PREFETCH_COUNT_BITS = $clog2(PREFETCH_PAGES + 1);
+  localparam page_count_t ALL_PAGES = page_count_t'(NUM_PAGES);
+
+  typedef logic [PAGE_BLOCK_BITS:0] block_count_t;
+
+  typedef struct packed {
+    page_t       next;
+    logic        poisoned;
+    page_block_t first_bad;
+  } page_link_t;
+
+  // Blocks run from the head position up to, not including, the tail
+  // position. A chain that is live holds at least one block.
+  typedef struct packed {
+    page_t        head_page;
+    page_block_t  head_block;
+    page_t        tail_page;
+    block_count_t tail_block;
+    page_count_t  pages;
+  } chain_t;
+
+  typedef struct packed {
+    logic      valid;
+    page_req_t req;
+  } lookup_stage_t;
+
+  typedef struct packed {
+    logic      valid;
+    page_req_t req;
+    logic      live;
+    chain_t    chain;
+    logic      need_page;
+    logic      allocated;
+    page_t     new_page;
+  } update_stage_t;
+
+  typedef enum logic [2:0] {
+    SPLICE_IDLE,
+    SPLICE_DRAIN,
+    SPLICE_READ,
+    SPLICE_WRITE,
+    SPLICE_SETTLE
+  } splice_step_e;
+
+  // Request pipeline
+  logic                                    accept;
+  lookup_stage_t                           lookup_q;
+  update_stage_t                           update_q;
+  logic                                    init_valid_q;
+  queue_t                                  init_queue_q;
+  page_t                                   init_page_q;
+  logic                                    rsp_valid_q;
+  queue_t                                  rsp_queue_q;
+  page_rsp_t                               rsp_q;
+
+  // Chain state
+  logic          [         MAX_QUEUES-1:0] live_d;
+  logic          [         MAX_QUEUES-1:0] live_q;
+  chain_t                                  state_ram;
+  logic                                    state_read;
+  queue_t                                  state_read_queue;
+  logic                                    state_write;
+  chain_t                                  state_write_data;
+  logic                                    state_last_valid_q;
+  queue_t                                  state_last_queue_q;
+  chain_t                                  state_last_q;
+
+  // Lookup stage
+  chain_t                                  chain;
+  logic                                    chain_live;
+  logic                                    need_page;
+  logic                                    below_limit;
+  logic                                    page_source;
+  logic                                    allocate;
+  page_t                                   new_page;
+  logic                                    lookup_link_read;
+  page_t                                   lookup_link_page;
+  page_count_t                             page_limit;
+
+  // Update stage
+  page_link_t                              link_word;
+  block_count_t                            next_block;
+  logic                                    drained;
+  logic                                    page_done;
+  logic                                    release_page;
+  logic                                    release_to_prefetch;
+  logic                                    release_to_list;
+  logic                                    append_ok;
+  logic                                    append_link;
+  chain_t                                  chain_next;
+  page_block_t                             poison_block;
+
+  // Link RAM ports
+  logic                                    link_read;
+  page_t                                   link_read_page;
+  page_link_t                              link_ram;
+  logic                                    link_write;
+  page_t                                   link_write_page;
+  page_link_t                              link_write_data;
+  logic                                    link_hit_q;
+  page_link_t                              link_hit_word_q;
+
+  // Free pages
+  page_count_t                             never_used_d;
+  page_count_t                             never_used_q;
+  logic                                    fresh;
+  page_t                                   free_head_d;
+  page_t                                   free_head_q;
+  page_count_t                             list_count_d;
+  page_count_t                             list_count_q;
+  page_count_t                             in_use_d;
+  page_count_t                             in_use_q;
+  logic                                    refill;
+  logic                                    refill_pending_q;
+  logic                                    prefetch_push;
+  page_t                                   prefetch_push_page;
+  logic                                    prefetch_ready;
+  logic                                    prefetch_valid;
+  page_t                                   prefetch_page;
+  logic          [PREFETCH_COUNT_BITS-1:0] prefetch_count;
+  logic                                    exhausted_q;
+  page_count_t                             free_pages_q;
+
+  // Flush
+  splice_step_e                            splice_d;
+  splice_step_e                            splice_q;
+  logic                                    splice_start;
+  logic                                    splice_done;
+  logic                                    splice_write;
+  logic                                    flush_idle;
+  logic                                    queue_busy;
+
+  // Accept a request
+  // Requests are taken at most every other cycle, which leaves each one two
+  // link RAM cycles and keeps the chain RAM read-modify-write to one stage.
+  assign page_req_ready_o = !lookup_q.valid && (splice_q == SPLICE_IDLE) && !splice_start;
+  assign accept = page_req_valid_i && page_req_ready_o;
+
+  assign state_read = accept || (splice_q == SPLICE_READ);
+  assign state_read_queue = accept ? page_req_i.queue : flush_o.queue;
+
+  // Look up the chain
+  // The update of the request ahead writes the chain RAM in the cycle this
+  // request reads it, so that chain comes from flops.
+  assign chain = (state_last_valid_q && (state_last_queue_q == lookup_q.req.queue))
+      ? state_last_q : state_ram;
+  assign chain_live = live_q[lookup_q.req.queue];
+  assign need_page = !chain_live || (chain.tail_block == cfg_i.mode_cfg.page_blocks);
+
+  assign page_limit = (cfg_i.page_limit > ALL_PAGES) ? ALL_PAGES : cfg_i.page_limit;
+  assign below_limit = in_use_q < page_limit;
+  assign fresh = never_used_q != ALL_PAGES;
+  assign page_source = fresh || prefetch_valid;
+  assign allocate = lookup_q.valid && (lookup_q.req.op == PAGE_OP_APPEND) && need_page
+      && below_limit && page_source;
+  assign new_page = fresh ? page_t'(never_used_q) : prefetch_page;
+
+  always_comb begin
+    lookup_link_read = 1'b0;
+    lookup_link_page = lookup_q.req.page;
+    if (lookup_q.valid) begin
+      case (lookup_q.req.op)
+        PAGE_OP_APPEND: begin
+          lookup_link_read = allocate && chain_live;
+          lookup_link_page = chain.tail_page;
+        end
+        PAGE_OP_CONSUME: begin
+          lookup_link_read = chain_live;
+          lookup_link_page = chain.head_page;
+        end
+        default: begin
+          lookup_link_read = 1'b1;
+          lookup_link_page = lookup_q.req.page;
+        end
+      endcase
+    end
+  end
+
+  // Complete the request
+  // A link word read in the cycle it was written returns the old word, so the
+  // written word is taken from flops instead.
+  assign link_word = link_hit_q ? link_hit_word_q : link_ram;
+
+  assign next_block = {1'b0, update_q.chain.head_block} + 1'b1;
+  assign drained = (update_q.chain.head_page == update_q.chain.tail_page)
+      && (next_block == update_q.chain.tail_block);
+  assign page_done = next_block == cfg_i.mode_cfg.page_blocks;
+  assign append_ok = !update_q.need_page || update_q.allocated;
+  assign append_link = update_q.allocated && update_q.live;
+  assign poison_block = (link_word.poisoned && (link_word.first_bad < update_q.req.block))
+      ? link_word.first_bad : update_q.req.block;
+
+  always_comb begin
+    release_page = 1'b0;
+    chain_next   = update_q.chain;
+    state_write  = 1'b0;
+    if (update_q.valid) begin
+      case (update_q.req.op)
+        PAGE_OP_APPEND: begin
+          state_write = append_ok;
+          if (!update_q.live) begin
+            chain_next.head_page  = update_q.new_page;
+            chain_next.head_block = '0;
+            chain_next.tail_page  = update_q.new_page;
+            chain_next.tail_block = block_count_t'(1);
+            chain_next.pages      = page_count_t'(1);
+          end else if (update_q.need_page) begin
+            chain_next.tail_page  = update_q.new_page;
+            chain_next.tail_block = block_count_t'(1);
+            chain_next.pages      = update_q.chain.pages + 1'b1;
+          end else begin
+            chain_next.tail_block = update_q.chain.tail_block + 1'b1;
+          end
+        end
+        PAGE_OP_CONSUME: begin
+          release_page = update_q.live && (drained || page_done);
+          state_write  = update_q.live && !drained;
+          if (page_done) begin
+            chain_next.head_page  = link_word.next;
+            chain_next.head_block = '0;
+            chain_next.pages      = update_q.chain.pages - 1'b1;
+          end else begin
+            chain_next.head_block = next_block[PAGE_BLOCK_BITS-1:0];
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Released pages go straight to the prefetch while it has room, and only
+  // otherwise onto the list, so the list is never touched twice in a cycle.
+  assign release_to_prefetch = release_page && prefetch_ready;
+  assign release_to_list = release_page && !prefetch_ready;
+
+  // Answer the request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_queue_q <= '0;
+      rsp_q       <= '0;
+    end else begin
+      rsp_valid_q <= update_q.valid && (update_q.req.op != PAGE_OP_POISON) && !clear_i;
+      if (update_q.valid) begin
+        rsp_queue_q <= update_q.req.queue;
+        rsp_q.op    <= update_q.req.op;
+        rsp_q.poison <= 1'b0;
+        if (update_q.req.op == PAGE_OP_APPEND) begin
+          rsp_q.ok    <= append_ok;
+          rsp_q.page  <= update_q.need_page ? update_q.new_page : update_q.chain.tail_page;
+          rsp_q.block <= update_q.need_page
+              ? '0 : update_q.chain.tail_block[PAGE_BLOCK_BITS-1:0];
+        end else begin
+          rsp_q.ok <= update_q.live;
+          rsp_q.page <= update_q.chain.head_page;
+          rsp_q.block <= update_q.chain.head_block;
+          rsp_q.poison <= update_q.live && link_word.poisoned
+              && (update_q.chain.head_block >= link_word.first_bad);
+        end
+      end
+    end
+  end
+
+  assign page_rsp_valid_o = rsp_valid_q;
+  assign page_rsp_o = rsp_q;
+
+  // Write the chain
+  assign state_write_data = chain_next;
+
+  always_comb begin
+    live_d = live_q;
+    if (update_q.valid && (update_q.req.op == PAGE_OP_APPEND) && append_ok) begin
+      live_d[update_q.req.queue] = 1'b1;
+    end
+    if (update_q.valid && (update_q.req.op == PAGE_OP_CONSUME) && drained) begin
+      live_d[update_q.req.queue] = 1'b0;
+    end
+    if (splice_write) begin
+      live_d[flush_o.queue] = 1'b0;
+    end
+    if (clear_i) begin
+      live_d = '0;
+    end
+  end
+
+  pbm_ram_1r1w #(
+      .DEPTH(MAX_QUEUES),
+      .WIDTH($bits(chain_t))
+  ) u_chain_ram (
+      .clk_i       (clk_i),
+      .write_en_i  (state_write),
+      .write_addr_i(update_q.req.queue),
+      .write_data_i(state_write_data),
+      .read_en_i   (state_read),
+      .read_addr_i (state_read_queue),
+      .read_data_o (state_ram)
+  );
+
+  // Refill the prefetch from the list
+  // A refill pops the list head and reads its link to find the next one. It
+  // takes a cycle in which no request reads the link RAM, no released page is
+  // pushed and no refill is pending, so the list head it reads is always in
+  // flops.
+  assign refill = (list_count_q != '0) && prefetch_ready && !lookup_link_read && !release_page
+      && !refill_pending_q && (splice_q != SPLICE_READ) && (splice_q != SPLICE_WRITE) && !clear_i;
+  assign prefetch_push = (refill || release_to_prefetch) && !clear_i;
+  assign prefetch_push_page = release_to_prefetch ? update_q.chain.head_page : free_head_q;
+
+  pbm_fifo #(
+      .T    (page_t),
+      .DEPTH(PREFETCH_PAGES)
+  ) u_prefetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(prefetch_push),
+      .push_ready_o(prefetch_ready),
+      .push_data_i (prefetch_push_page),
+      .pop_valid_o (prefetch_valid),
+      .pop_ready_i (allocate && !fresh && !clear_i),
+      .pop_data_o  (prefetch_page),
+      .count_o     (prefetch_count)
+  );
+
+  // Drive the link RAM
+  // Request lookups and refills share the read port. Writes come from the
+  // update stage, from the fresh-page clear one cycle later and from the
+  // splice, which runs only with the request pipeline empty.
+  assign link_read = lookup_link_read || refill;
+  assign link_read_page = lookup_link_read ? lookup_link_page : free_head_q;
+
+  always_comb begin
+    link_write = 1'b0;
+    link_write_page = update_q.chain.tail_page;
+    link_write_data = '0;
+    if (update_q.valid && (update_q.req.op == PAGE_OP_APPEND) && append_link) begin
+      link_write = 1'b1;
+      link_write_page = update_q.chain.tail_page;
+      link_write_data = '{
+          next: update_q.new_page,
+          poisoned: link_word.poisoned,
+          first_bad: link_word.first_bad
+      };
+    end else if (update_q.valid && (update_q.req.op == PAGE_OP_POISON)) begin
+      link_write = 1'b1;
+      link_write_page = update_q.req.page;
+      link_write_data = '{next: link_word.next, poisoned: 1'b1, first_bad: poison_block};
+    end else if (release_to_list) begin
+      link_write = 1'b1;
+      link_write_page = update_q.chain.head_page;
+      link_write_data = '{next: free_head_q, poisoned: 1'b0, first_bad: '0};
+    end else if (init_valid_q) begin
+      link_write = 1'b1;
+      link_write_page = init_page_q;
+      link_write_data = '0;
+    end else if (splice_write && live_q[flush_o.queue]) begin
+      link_write = 1'b1;
+      link_write_page = state_ram.tail_page;
+      link_write_data = '{next: free_head_q, poisoned: 1'b0, first_bad: '0};
+    end
+  end
+
+  pbm_ram_1r1w #(
+      .DEPTH(NUM_PAGES),
+      .WIDTH($bits(page_link_t))
+  ) u_link_ram (
+      .clk_i       (clk_i),
+      .write_en_i  (link_write),
+      .write_addr_i(link_write_page),
+      .write_data_i(link_write_data),
+      .read_en_i   (link_read),
+      .read_addr_i (link_read_page),
+      .read_data_o (link_ram)
+  );
+
+  // Count pages
+  always_comb begin
+    never_used_d = never_used_q;
+    free_head_d = refill_pending_q ? link_word.next : free_head_q;
+    list_count_d = list_count_q;
+    in_use_d = in_use_q;
+    if (allocate) begin
+      in_use_d = in_use_d + 1'b1;
+      if (fresh) begin
+        never_used_d = never_used_q + 1'b1;
+      end
+    end
+    if (release_page) begin
+      in_use_d = in_use_d - 1'b1;
+    end
+    if (release_to_list) begin
+      free_head_d  = update_q.chain.head_page;
+      list_count_d = list_count_d + 1'b1;
+    end
+    if (refill) begin
+      list_count_d = list_count_d - 1'b1;
+    end
+    if (splice_write && live_q[flush_o.queue]) begin
+      free_head_d  = state_ram.head_page;
+      list_count_d = list_count_d + state_ram.pages;
+      in_use_d     = in_use_d - state_ram.pages;
+    end
+    if (clear_i) begin
+      never_used_d = '0;
+      list_count_d = '0;
+      in_use_d     = '0;
+    end
+  end
+
+  // Splice a flushed chain
+  // The splice waits for the request pipeline to drain, reads the chain,
+  // links its tail to the list head with one write, and holds requests off
+  // until the prefetch has been refilled from the longer list.
+  assign splice_start = flush_detach_o;
+  assign splice_write = splice_q == SPLICE_WRITE;
+  assign splice_done = (splice_q == SPLICE_SETTLE) && (!prefetch_ready || (list_count_q == '0))
+      && !refill_pending_q;
+
+  always_comb begin
+    splice_d = splice_q;
+    case (splice_q)
+      SPLICE_IDLE: begin
+        if (splice_start) begin
+          splice_d = SPLICE_DRAIN;
+        end
+      end
+      SPLICE_DRAIN: begin
+        if (!lookup_q.valid && !update_q.valid && !init_valid_q) begin
+          splice_d = SPLICE_READ;
+        end
+      end
+      SPLICE_READ: begin
+        splice_d = SPLICE_WRITE;
+      end
+      SPLICE_WRITE: begin
+        splice_d = SPLICE_SETTLE;
+      end
+      SPLICE_SETTLE: begin
+        if (splice_done) begin
+          splice_d = SPLICE_IDLE;
+        end
+      end
+      default: begin
+        splice_d = SPLICE_IDLE;
+      end
+    endcase
+    if (clear_i) begin
+      splice_d = SPLICE_IDLE;
+    end
+  end
+
+  assign queue_busy = (lookup_q.valid && (lookup_q.req.queue == flush_o.queue))
+      || (update_q.valid && (update_q.req.queue == flush_o.queue))
+      || (init_valid_q && (init_queue_q == flush_o.queue))
+      || (rsp_valid_q && (rsp_queue_q == flush_o.queue))
+      || (accept && (page_req_i.queue == flush_o.queue));
+
+  pbm_flush_seq #(
+      .HOLD_CYCLES(FLUSH_HOLD_CYCLES)
+  ) u_flush_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (flush_start_i),
+      .queue_i      (flush_queue_i),
+      .flush_o      (flush_o),
+      .quiet_i      (flush_quiet_i),
+      .queue_busy_i (queue_busy),
+      .detach_o     (flush_detach_o),
+      .splice_done_i(splice_done),
+      .done_o       (flush_done_o),
+      .idle_o       (flush_idle)
+  );
+
+  // Control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_q           <= '0;
+      update_q           <= '0;
+      init_valid_q       <= 1'b0;
+      init_queue_q       <= '0;
+      init_page_q        <= '0;
+      live_q             <= '0;
+      state_last_valid_q <= 1'b0;
+      state_last_queue_q <= '0;
+      state_last_q       <= '0;
+      link_hit_q         <= 1'b0;
+      link_hit_word_q    <= '0;
+      never_used_q       <= '0;
+      free_head_q        <= '0;
+      list_count_q       <= '0;
+      in_use_q           <= '0;
+      refill_pending_q   <= 1'b0;
+      splice_q           <= SPLICE_IDLE;
+      exhausted_q        <= 1'b0;
+      free_pages_q       <= ALL_PAGES;
+    end else begin
+      // Advance the request pipeline
+      lookup_q.valid <= accept && !clear_i;
+      if (accept) begin
+        lookup_q.req <= page_req_i;
+      end
+      update_q.valid <= lookup_q.valid && !clear_i;
+      if (lookup_q.valid) begin
+        update_q.req       <= lookup_q.req;
+        update_q.live      <= chain_live;
+        update_q.chain     <= chain;
+        update_q.need_page <= need_page;
+        update_q.allocated <= allocate;
+        update_q.new_page  <= new_page;
+      end
+      init_valid_q <= update_q.valid && update_q.allocated && !clear_i;
+      if (update_q.valid) begin
+        init_queue_q <= update_q.req.queue;
+        init_page_q  <= update_q.new_page;
+      end
+
+      // Keep the last chain write for the next lookup
+      live_q             <= live_d;
+      state_last_valid_q <= state_write;
+      if (state_write) begin
+        state_last_queue_q <= update_q.req.queue;
+        state_last_q       <= state_write_data;
+      end
+
+      // Keep a link write that a read of the same page missed
+      link_hit_q <= link_read && link_write && (link_read_page == link_write_page);
+      if (link_write) begin
+        link_hit_word_q <= link_write_data;
+      end
+
+      never_used_q     <= never_used_d;
+      free_head_q      <= free_head_d;
+      list_count_q     <= list_count_d;
+      in_use_q         <= in_use_d;
+      refill_pending_q <= refill;
+      splice_q         <= splice_d;
+      exhausted_q      <= in_use_q >= page_limit;
+      free_pages_q     <= ALL_PAGES - in_use_q;
+    end
+  end
+
+  assign free_pages_o = free_pages_q;
+  assign pages_exhausted_o = exhausted_q;
+
+  // Report idle
+  assign idle_o = !lookup_q.valid && !update_q.valid && !init_valid_q && !rsp_valid_q
+      && !refill_pending_q && (splice_q == SPLICE_IDLE) && flush_idle;
+
+  // Unused configuration
+  pbm_cfg_t unused_cfg;
+  assign unused_cfg = cfg_i;
+
+  // Assertions
+  `PBM_ASSERT_KNOWN(req_valid_known_a, page_req_valid_i)
+  `PBM_ASSERT_KNOWN(req_known_a, page_req_valid_i ? page_req_i : '0)
+  `PBM_ASSERT_KNOWN(rsp_known_a, page_rsp_valid_o ? page_rsp_o : '0)
+  `PBM_ASSERT_STABLE(req_stable_a, page_req_valid_i, page_req_ready_o, page_req_i)
+`ifndef SYNTHESIS
+  // Decoded update stage
+  logic update_append;
+  logic update_consume;
+  logic update_poison;
+  logic update_writes_link;
+  logic limit_reached_q;
+  int unsigned pages_free;
+  logic tail_past_page;
+
+  assign update_append = update_q.valid && (update_q.req.op == PAGE_OP_APPEND);
+  assign update_consume = update_q.valid && (update_q.req.op == PAGE_OP_CONSUME);
+  assign update_poison = update_q.valid && (update_q.req.op == PAGE_OP_POISON);
+  assign update_writes_link = (update_append && append_link) || update_poison || release_to_list;
+  assign tail_past_page = 32'(update_q.chain.tail_block) > 32'(cfg_i.mode_cfg.page_blocks);
+  assign pages_free = 32'(ALL_PAGES - never_used_q) + 32'(list_count_q) + 32'(prefetch_count);
+
+  always_ff @(posedge clk_i) begin
+    limit_reached_q <= in_use_q >= page_limit;
+  end
+
+  `PBM_ASSERT_NEVER(consume_empty_a, update_consume && !update_q.live)
+  `PBM_ASSERT_NEVER(append_refused_a,
+                    update_append && update_q.need_page && !update_q.allocated && !limit_reached_q)
+  `PBM_ASSERT_NEVER(poison_block_range_a,
+                    update_poison && (32'(update_q.req.block) >= 32'(cfg_i.mode_cfg.page_blocks)))
+  `PBM_ASSERT_NEVER(link_read_clash_a, lookup_link_read && refill)
+  `PBM_ASSERT_NEVER(list_head_pending_a, refill_pending_q && (release_to_list || splice_write))
+  `PBM_ASSERT_NEVER(link_word_clash_a,
+                    refill_pending_q && update_q.valid && (!update_append || append_link))
+  `PBM_ASSERT_NEVER(link_write_clash_a, init_valid_q && update_writes_link)
+  `PBM_ASSERT_NEVER(splice_write_clash_a, splice_write && (update_q.valid || init_valid_q))
+  `PBM_ASSERT_NEVER(request_during_splice_a, accept && (splice_q != SPLICE_IDLE))
+  `PBM_ASSERT(in_use_range_a, in_use_q <= ALL_PAGES)
+  `PBM_ASSERT(pages_conserved_a, 32'(in_use_q) + pages_free == NUM_PAGES)
+  `PBM_ASSERT_NEVER(tail_block_range_a, update_q.valid && update_q.live && tail_past_page)
+`endif
 
 endmodule
