@@ -53,6 +53,7 @@ module pbm_ingress
 
   // Accepted beat
   logic                  beat_valid_q;
+  logic                  beat_flushing_q;
   queue_t                beat_queue_q;
   tag_t                  beat_tag_q;
   cell_data_t            beat_data_q;
@@ -108,7 +109,7 @@ module pbm_ingress
 
   // Classify the beat
   assign beat_invalid = {1'b0, beat_queue_q} >= cfg_i.mode_cfg.num_queues;
-  assign beat_flushing = flush_i.active && (flush_i.queue == beat_queue_q);
+  assign beat_flushing = beat_flushing_q;
   assign beat_store = beat_valid_q && !beat_invalid && !beat_flushing && slot_valid;
 
   always_comb begin
@@ -220,6 +221,7 @@ module pbm_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q    <= 1'b0;
+      beat_flushing_q <= 1'b0;
       commit_valid_q  <= 1'b0;
       commit_q        <= '0;
       events_q        <= '0;
@@ -227,7 +229,13 @@ module pbm_ingress
       release_slot_q  <= '0;
       occupancy_q     <= '0;
     end else begin
-      beat_valid_q   <= handshake;
+      // Mark a beat accepted while its queue is being flushed
+      beat_valid_q <= handshake;
+      if (handshake) begin
+        beat_flushing_q <= flush_i.active && (flush_i.queue == s_axis_tdest_i);
+      end
+
+      // Commit or drop it
       commit_valid_q <= beat_store;
       if (beat_store) begin
         commit_q.queue <= beat_queue_q;
@@ -236,6 +244,7 @@ module pbm_ingress
       events_q.accepted   <= beat_valid_q;
       events_q.dropped    <= beat_valid_q && !beat_store;
       events_q.drop_cause <= drop_cause;
+
       release_valid_q     <= {release_valid_q[0], tail_free_valid_i};
       release_slot_q      <= {release_slot_q[0], tail_free_slot_i};
       occupancy_q         <= committed_count - departed_count;

@@ -613,6 +613,69 @@ module pbm_page_alloc
     limit_reached_q <= in_use_q >= page_limit;
   end
 
+  // Track which queue owns each page
+  int page_owner_q[NUM_PAGES];
+  int queue_pages_q[MAX_QUEUES];
+  logic alloc_owned;
+  logic release_foreign;
+  logic consume_foreign;
+  logic append_foreign;
+  logic poison_free;
+  logic splice_miscount;
+
+  assign alloc_owned = allocate && (page_owner_q[new_page] >= 0);
+  assign release_foreign = release_page
+      && (page_owner_q[update_q.chain.head_page] != 32'(update_q.req.queue));
+  assign consume_foreign = update_consume && update_q.live
+      && (page_owner_q[update_q.chain.head_page] != 32'(update_q.req.queue));
+  assign append_foreign = update_append && !update_q.need_page
+      && (page_owner_q[update_q.chain.tail_page] != 32'(update_q.req.queue));
+  assign poison_free = update_poison && (page_owner_q[update_q.req.page] < 0);
+  assign splice_miscount = splice_write
+      && (queue_pages_q[flush_o.queue] != (live_q[flush_o.queue] ? 32'(state_ram.pages) : 0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int page = 0; page < NUM_PAGES; page++) begin
+        page_owner_q[page] <= -1;
+      end
+      for (int queue = 0; queue < MAX_QUEUES; queue++) begin
+        queue_pages_q[queue] <= 0;
+      end
+    end else if (clear_i) begin
+      for (int page = 0; page < NUM_PAGES; page++) begin
+        page_owner_q[page] <= -1;
+      end
+      for (int queue = 0; queue < MAX_QUEUES; queue++) begin
+        queue_pages_q[queue] <= 0;
+      end
+    end else begin
+      if (allocate) begin
+        page_owner_q[new_page] <= 32'(lookup_q.req.queue);
+        queue_pages_q[lookup_q.req.queue] <= queue_pages_q[lookup_q.req.queue] + 1;
+      end
+      if (release_page) begin
+        page_owner_q[update_q.chain.head_page] <= -1;
+        queue_pages_q[update_q.req.queue] <= queue_pages_q[update_q.req.queue] - 1;
+      end
+      if (splice_write) begin
+        queue_pages_q[flush_o.queue] <= 0;
+        for (int page = 0; page < NUM_PAGES; page++) begin
+          if (page_owner_q[page] == 32'(flush_o.queue)) begin
+            page_owner_q[page] <= -1;
+          end
+        end
+      end
+    end
+  end
+
+  `PBM_ASSERT_NEVER(alloc_owned_a, alloc_owned)
+  `PBM_ASSERT_NEVER(release_foreign_a, release_foreign)
+  `PBM_ASSERT_NEVER(consume_foreign_a, consume_foreign)
+  `PBM_ASSERT_NEVER(append_foreign_a, append_foreign)
+  `PBM_ASSERT_NEVER(poison_free_a, poison_free)
+  `PBM_ASSERT_NEVER(splice_count_a, splice_miscount)
+
   `PBM_ASSERT_NEVER(consume_empty_a, update_consume && !update_q.live)
   `PBM_ASSERT_NEVER(append_refused_a,
                     update_append && update_q.need_page && !update_q.allocated && !limit_reached_q)

@@ -229,6 +229,40 @@ module pbm_tail_slots
       + 32'(read_pending_q);
 
   `PBM_ASSERT(slots_conserved_a, 32'(used_q) + slots_free == CELL_SLOTS)
+
+  // Track which slots are handed out
+  logic [CELL_SLOTS-1:0] slot_owned_q;
+  logic                  alloc_owned;
+  logic                  free_unowned;
+  logic                  reclaim_unowned;
+
+  assign alloc_owned = alloc_take_i && slot_owned_q[alloc_slot_o];
+  assign free_unowned = free_valid_i && !slot_owned_q[free_slot_i];
+  assign reclaim_unowned = reclaim_valid_i && !slot_owned_q[reclaim_slot_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_owned_q <= '0;
+    end else if (clear_i) begin
+      slot_owned_q <= '0;
+    end else begin
+      if (alloc_take_i && alloc_valid_o) begin
+        slot_owned_q[alloc_slot_o] <= 1'b1;
+      end
+      if (free_valid_i) begin
+        slot_owned_q[free_slot_i] <= 1'b0;
+      end
+      if (reclaim_valid_i) begin
+        slot_owned_q[reclaim_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  `PBM_ASSERT_NEVER(alloc_owned_a, alloc_owned)
+  `PBM_ASSERT_NEVER(free_unowned_a, free_unowned)
+  `PBM_ASSERT_NEVER(reclaim_unowned_a, reclaim_unowned)
+  `PBM_ASSERT_NEVER(free_twice_a,
+                    free_valid_i && reclaim_valid_i && (free_slot_i == reclaim_slot_i))
 `endif
 
 endmodule
