@@ -13,6 +13,136 @@ is in the head SRAM when its request leaves the delay line.
 Everything runs on one clock (``clk_i``, 400 MHz) with one active-low
 asynchronous reset (``rst_ni``).
 
+Units
+-----
+
+The top level ``pbm_top`` connects eight units. Each unit is one file in
+``rtl/``, and the larger ones are split into submodules, one file each.
+Every RAM is a ``pbm_ram_1r1w`` instance (one write port and one read port,
+one cycle read latency), and every small queue is a ``pbm_fifo``. The ASAP7
+build replaces ``pbm_ram_1r1w`` with a version tiled from
+``fakeregfile_128x64`` macros.
+
+.. code-block:: text
+
+                               pbm_page_alloc (page chains, free list, flush)
+                                     ^  |
+                            page_req |  | page_rsp
+                commit, tail reads   |  v           write_cmd, beats
+    s_axis --> pbm_ingress <-----> pbm_tail_writer ----------------> pbm_mem_port <==AXI4==> DRAM
+    (cells)        |               ^            |  <--- write_rsp --- |   ^
+                   |          grant|      append|             landing |   | read_cmd
+                   | commit        |            +-------------+       |   |
+                   v               |                          v       v   |
+    deq -----> pbm_lookahead --> pbm_replenish              pbm_head_egress -----> m_axis
+    (requests) delay line      tournament                   head SRAM             (cells)
+                   |  ^                                       |  ^
+                   |  +--------------- advance ---------------+  |
+                   +------------------ exit ---------------------+
+
+    APB4 <---> pbm_regs (mode, thresholds, counters, status, irq_o)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Submodules
+     - Contents
+   * - ``pbm_ingress``
+     - ``pbm_tail_lists``, ``pbm_tail_slots``, two ``pbm_occupancy_counter``
+     - Cell intake and drop classification, the tail cell RAM, the per-queue
+       tail lists, the tail slot free list, and the per-queue committed and
+       departed counts behind ``QUEUE_OCCUPANCY``.
+   * - ``pbm_tail_writer``
+     - ``pbm_tail_queue_state``, two ``pbm_find_first``, ``pbm_write_table``,
+       ``pbm_tail_reader``, ``pbm_write_buffer``, ``pbm_append_buffer``
+     - Per-queue tail counts and credit, the writeback and transfer picks,
+       the grant decisions, the DRAM write records, the tail reads, and the
+       ordered stream of head appends. ``pbm_tail_writer_checker`` is a
+       simulation-only order and ownership checker.
+   * - ``pbm_page_alloc``
+     - ``pbm_flush_seq``
+     - Per-queue page chains, the page free list in the page link RAM, and
+       the flush sequencer.
+   * - ``pbm_lookahead``
+     -
+     - Request intake and classification, the requestable and pending counts,
+       and the delay line.
+   * - ``pbm_replenish``
+     - ``pbm_leader_lists``, ``pbm_tournament``
+     - Deficits, leader lists, the decision timer and the tournament tree.
+   * - ``pbm_mem_port``
+     - ``pbm_write_tracker``, ``pbm_read_tracker``
+     - The AXI4 manager, write and read records, the landing table, deadlines
+       and the quarantine after reset.
+   * - ``pbm_head_egress``
+     - ``pbm_head_slots``, ``pbm_head_lists``
+     - Head slot allocation, the per-queue head lists, the head cell RAM,
+       landed flags and the egress pipeline.
+   * - ``pbm_regs``
+     -
+     - APB4 registers, mode control, counters, status and the interrupt.
+
+Normal operation
+----------------
+
+In lookahead mode, with the tail at or above the lazy-writeback threshold,
+a cell passes through the steps below.
+
+#. **Intake.** A cell is accepted in every cycle with TVALID high outside
+   reset and mode changes. In the next cycle it is classified, takes a
+   prefetched tail slot, and its data and tag are written to the tail cell
+   RAM. One cycle later it is linked at the end of its queue's tail list and
+   ``commit`` is sent. The tail writer adds it to the queue's unwritten count,
+   the lookahead to the queue's requestable count, and the committed counter
+   of ``QUEUE_OCCUPANCY`` counts it. In low-latency mode the replenisher also
+   counts it as a cell not yet granted.
+#. **Request.** A request is accepted while ``advance`` is high. It is
+   classified against the requestable count and written to the delay line.
+   Every advance cycle writes one entry (real, refused or idle) and sends one
+   ``request`` event to the replenisher, with the phantom queue number for a
+   refused or idle entry.
+#. **Writeback.** A queue with at least b unwritten cells, no credit and no
+   flush is writeback-ready while the tail holds ``LAZY_THRESHOLD`` cells or
+   more. The writeback find-first picks one ready queue
+   per cycle. A pick takes a write record and b cells of write-buffer room,
+   and asks ``pbm_page_alloc`` to append a block to the queue's page chain.
+   The tail reader then pops the b cells from the tail list without freeing
+   them, into the write buffer, and ``pbm_mem_port`` writes them as one AXI
+   burst. The write response retires the record, the queue's count of
+   acknowledged blocks goes up by one, and the b retained tail slots are
+   freed.
+#. **Grant.** Every b advance cycles the replenisher picks the queue with the
+   oldest uncovered request and sends a ``grant``. The tail writer turns it
+   into the first of three actions that applies. A queue with an
+   acknowledged block consumes its oldest block, with a page ``CONSUME``
+   request and a ``BLOCK`` entry in the append ring. A queue with a block
+   that is written but not yet acknowledged claims the oldest such block.
+   Its retained copies are read again, freed and sent as cells, and its
+   write response frees nothing. A queue with nothing in DRAM gets b cells
+   of credit.
+#. **Transfer.** A queue with credit and unwritten cells is transfer-ready.
+   The transfer find-first picks it, and the tail reader pops up to the
+   credited number of cells, frees their tail slots, and places them in the
+   append ring as ``CELL`` entries.
+#. **Head append.** The append ring releases its entries in allocation order
+   to ``pbm_head_egress``. A ``CELL`` takes one free head slot from the half
+   that no landing writes in that cycle. A ``BLOCK`` takes a prefetched group
+   of b slots, links them at the end of the queue's head list, and pushes a
+   read command with the slot list.
+#. **Read.** ``pbm_mem_port`` takes a free read record, stores the slot list
+   in the landing table, and issues AR with the record number as ARID. Each R
+   beat looks up its slot and is written to the head cell RAM, and the slot's
+   landed flag is set.
+#. **Egress.** When the request leaves the delay line, egress pops the head
+   of its queue's head list, checks the landed flag, reads the cell and
+   pushes it to the output FIFO. The slot returns to the head free list and
+   ``depart`` reaches the departed counter.
+
+Below the lazy-writeback threshold nothing is written, and cells move from
+tail to head only by transfers. In low-latency mode a queue with nothing in
+DRAM and a short head also transfers up to b cells without credit.
+
 Unit messages
 -------------
 
@@ -166,3 +296,475 @@ must meet exactly.
 
 A request accepted in cycle t therefore leaves on m_axis in cycle
 t + D + 4 while ``advance`` stays high and TREADY is high.
+
+Storage
+-------
+
+The table lists every RAM and every flop array of about a thousand bits or
+more, as built. Sizes are entries by bits. A RAM has one write port and one
+read port. Where a unit needs two reads of one array in a cycle, it keeps
+copies that are written together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 18 44
+
+   * - Storage
+     - Owner
+     - Size
+     - Accesses per cycle
+   * - Tail cell RAM (data and tag)
+     - ingress
+     - 4,096 x 1,040
+     - 1 write (intake), 1 read (tail reads)
+   * - Tail list words (tail, first), three copies
+     - ingress
+     - 3 x 512 x 24
+     - 1 write to all copies (append). 1 read per copy: intake lookup, pop,
+       flush detach.
+   * - Tail pop-side heads, two copies
+     - ingress
+     - 2 x 512 x 12
+     - 1 write (pop advance). 1 read per copy: pop, flush detach.
+   * - Tail links, two copies
+     - ingress
+     - 2 x 4,096 x 12
+     - 1 write to both (append). 1 read per copy: pop, reclaim walk.
+   * - Tail slot free FIFO, two banks by entry parity
+     - ingress
+     - 2 x 2,048 x 12
+     - 1 write per bank (a freed and a reclaimed slot together), 1 read in
+       all (prefetch refill)
+   * - Committed and departed counts, two copies each
+     - ingress
+     - 4 x 512 x 25
+     - 1 write, 1 read per RAM (count update, ``QUEUE_OCCUPANCY`` read)
+   * - Write buffer
+     - tail_writer
+     - 32 x 1,040
+     - 1 write (tail data), 1 read (W beat)
+   * - Append ring data
+     - tail_writer
+     - 64 x 1,040
+     - 1 write (tail data), 1 read (append output)
+   * - Retained slot numbers, one row of 16 per write record
+     - tail_writer
+     - 512 x 12
+     - 1 write (write job data), 1 read (claim or release)
+   * - Acknowledged block counts
+     - tail_writer
+     - 512 x 23
+     - 1 write, 1 read (decision pipeline)
+   * - Per-queue unwritten count, credit, unacknowledged count, flags and
+       ready bits (flops)
+     - tail_writer
+     - 512 x 36
+     - 1 commit, 1 pick, 1 transfer and 1 decision update per cycle
+   * - Write records, append ring entries, tail read jobs (flops)
+     - tail_writer
+     - 32 x 41, 64 x 36, 64 x 29
+     - queues in allocation order
+   * - Page link RAM (next, poison, first bad block)
+     - page_alloc
+     - 32,768 x 23
+     - 1 write, 1 read, shared by requests, free-list refill and splice
+   * - Chain RAM (head and tail position, page count)
+     - page_alloc
+     - 512 x 61
+     - 1 write, 1 read, one request every other cycle
+   * - Delay line (kind, queue)
+     - lookahead
+     - 4,096 x 12
+     - 1 write, 1 read per advance cycle
+   * - Requestable and pending counts (flops)
+     - lookahead
+     - 512 x 25, 512 x 12
+     - 1 commit and 1 request update, 1 request and 1 exit update
+   * - Next-leader RAM, indexed by delay-line slot
+     - replenish
+     - 4,096 x 12
+     - 1 write (leader append), 1 read (leader pop)
+   * - Deficits, leader keys and tails (flops)
+     - replenish
+     - 513 x 14, 513 x 26
+     - 1 event and 1 grant update per cycle, all read by the tournament
+   * - Tournament stage registers (flops)
+     - replenish
+     - 175 x 26
+     - loaded on a launch
+   * - Landing table (slot list per read record)
+     - mem_port
+     - 32 x 192
+     - 1 write (read command), 1 read (R beat or synthesized beat)
+   * - Read and write records (flops)
+     - mem_port
+     - 32 x 26, 32 x 19
+     - 1 allocation, 1 beat and 1 deadline update per cycle
+   * - Head cell RAM (data, tag, poison), two halves by slot parity
+     - head_egress
+     - 2 x 2,048 x 1,041
+     - per half: 1 write (a landing or a transfer, not both), 1 read
+       (egress)
+   * - Head links, two banks by slot parity
+     - head_egress
+     - 2 x 2,048 x 12
+     - per bank: 1 write, 1 read, list appends and pops before the slot
+       allocator
+   * - Head free rings, one per half
+     - head_egress
+     - 2 x 2,048 x 11
+     - 1 write (egress free or reclaim release), 1 read (prefetch refill)
+   * - Head list head, tail and count (flops)
+     - head_egress
+     - 512 x 37
+     - 1 append and 1 pop per cycle
+   * - Landed flags (flops)
+     - head_egress
+     - 4,096 x 1
+     - 2 clears (group prefetch), 1 set (landing) per cycle
+   * - Output FIFO (flops)
+     - head_egress
+     - 6 x 1,052
+     - 1 push, 1 pop
+   * - Counters (flops)
+     - regs
+     - 24 x 32
+     - 1 increment each per cycle
+
+Per-queue values that change once per cell or once per request are flops,
+or a pair of counters with one writer each whose difference is the value
+(``QUEUE_OCCUPANCY``). RAMs hold only values that change at block rate, or
+lists with one update per cycle. Every read-modify-write and every list
+forwards the value written in the previous cycle, because a RAM read in the
+cycle of a write to the same word returns the old word. Free lists start from
+a never-used counter, so no RAM content is assumed after reset.
+
+Pipelines
+---------
+
+In the tables below, cycle 0 is the cycle of the first step.
+
+**Ingress.**
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - s_axis handshake. The beat is registered.
+   * - 1
+     - Classify the beat. Take a slot from the 4-entry prefetch, write the
+       tail cell RAM, read the queue's list word.
+   * - 2
+     - ``commit`` valid. Link the slot after the list tail.
+
+A tail read enters in cycle 0. In cycle 1 the head of the list is resolved
+from the list word, the pop-side head, the link RAM output of a pop of the
+same queue one cycle ahead, or a word written in the previous cycle, and the
+cell and link RAMs are read. In cycle 2 ``tail_data`` is valid and the
+pop-side head advances. The slot free list hands out never-used slots first,
+then slots from the banked free FIFO, through a prefetch of four.
+
+**Tail writer.** The writeback and transfer picks each run a two-stage
+round-robin find-first over 512 ready bits, in 16 groups of 32. Stage one
+finds the first request at or after each group's pointer. Stage two picks the
+first group at or after the group pointer, skipping the group picked in the
+previous cycle. In the third cycle the picked queue's counters are
+registered, and in the fourth the pick is checked against events of the same
+queue in the last cycle and goes ahead or is dropped. A dropped queue stays
+ready and comes round again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Pipeline
+     - Stages
+   * - Writeback pick
+     - ready bits, group stage, select stage, counter read. A pick that goes
+       ahead takes a write record and b cells of write-buffer room, lowers
+       the unwritten count by b and queues an ``APPEND`` page request.
+   * - Transfer pick
+     - ready bits, group stage, select stage, sizing. The size is the credit,
+       limited by the unwritten count and by the append ring's free entries
+       less 16 kept for a claimed block.
+   * - Decision
+     - select, then decide. Select takes a replayed operation, else a grant
+       from the 8-entry grant FIFO, else the head write record's retirement,
+       and reads the acknowledged block count and searches the write table
+       for a claimable record. Decide consumes a block, claims a record,
+       gives credit or retires a record. An operation that finds the
+       decision FIFO, the ring or the job queue full is replayed.
+   * - Page requests
+     - one output register shared by the 4-entry decision FIFO and the
+       4-entry ``APPEND`` FIFO, decisions first unless appends lost the last
+       contest. An 8-entry tag FIFO pairs each response with its request.
+   * - Tail reads
+     - 64 jobs in order: write jobs pop b cells and keep them, claim jobs
+       read retained copies by slot, transfer jobs pop cells. One read per
+       cycle: issue, slot RAM read, tail read register, two cycles in
+       ingress. Data goes to the write buffer or to the append ring. Releases
+       of retained slots take cycles without a freeing read, and take one
+       after waiting three.
+   * - Write records
+     - 32 records in flops, in order. Write commands leave in order and skip
+       records whose page append failed. Responses return in order. The head
+       record retires through the decision pipeline and then releases its b
+       retained slots, one per cycle.
+   * - Head appends
+     - 64-entry ring in allocation order. An entry leaves once filled, by
+       tail data for a ``CELL`` or by the ``CONSUME`` response for a
+       ``BLOCK``, through an output register.
+
+**Page allocator.** A request is taken every other cycle. In the cycle after
+acceptance the chain is looked up (from the chain RAM or from the write of
+the request ahead), a new page is taken if the request needs one, and the
+link RAM is read. In the next cycle the chain and link are written and a
+drained page is released, and ``page_rsp`` is valid one cycle later, three
+cycles after acceptance. Pages come from a
+never-used counter, then from the free list through a 2-entry prefetch.
+
+**Lookahead.** A request is classified in its acceptance cycle against the
+requestable flops, which count a commit at the end of its cycle. Each advance
+cycle moves the write pointer and reads the entry that leaves at the next
+advance. The entry is written one cycle later, when the ``request`` event is
+valid. An exit is valid in the advance cycle in which its entry leaves.
+
+**Replenisher.** An event updates the deficit and the leader list in its
+cycle. A decision launches in the cycle after its period ends, runs through
+5 tournament stages (10 compare levels over 513 leaves, two per stage), and
+is applied in the cycle its result is valid: the deficit drops by b, the
+leader pops, and ``grant`` is valid. The next leader is loaded one cycle
+after the pop. Low-latency mode takes its result after 3 stages, at the
+64-leaf level.
+
+**Memory port.** A write command enters a 2-entry AW FIFO and its beats a
+2-entry W FIFO. B is registered, matched to the oldest record and returned as
+``write_rsp``. A read command takes the lowest free read record, writes its
+slot list to the landing table, and enters a 2-entry AR FIFO. An R beat is
+registered as it is taken. In the next cycle it is checked against its record
+and its slot is read from the landing table, and ``landing`` is valid two
+cycles after the R handshake. Beats missing after the read deadline are
+synthesized in cycles without an R beat.
+
+**Head egress.**
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - ``exit`` valid.
+   * - 1
+     - Wait stage. Pop the head of the queue's head list. One exit that
+       arrives as a stall begins waits in a spare entry.
+   * - 2
+     - Land stage. Check the slot's landed flag, stall while it is clear,
+       read the cell RAM half.
+   * - 3
+     - Data stage. Select the cell or a placeholder, push the output FIFO,
+       free the slot.
+   * - 4
+     - m_axis TVALID from the 6-entry output FIFO.
+
+``advance`` is registered. It is high while the output FIFO has room for
+every entry in the pipeline plus the next exit, and no exit stalls. A
+``CELL`` append is written to the head cell RAM in its handshake cycle. A
+``BLOCK`` append takes the prefetched group, links it to the queue's head
+list and enters the 4-entry read command FIFO in the same cycle. The group is
+refilled from the two per-half prefetches, two slots per cycle, and its
+b - 1 links are written before the group is offered again.
+
+**Registers.** An APB transfer completes without wait states, except a
+``QUEUE_OCCUPANCY`` read. An accepted mode write holds ``hold`` for 5 cycles
+and pulses ``clear`` in the third.
+
+Replenishment
+-------------
+
+**Time base.** In lookahead mode the replenisher counts time in ``request``
+events, one per advance cycle. Every advance cycle writes one delay-line
+entry: a real request, a refused request or an idle entry. Refused and idle
+entries are events of the phantom queue, which the ``request`` message names
+as ``num_queues`` of the mode and the replenisher maps to participant 512, so
+that every mode shares one tree. When egress stops ``advance``, no events
+arrive and no decision is made. The delay line advances only while it holds
+a real or refused entry or a request is offered, so an idle block makes no
+events.
+
+**Deficits and leaders.** The replenisher keeps A(q) - C(q) for each
+participant, the requests counted minus the cells granted, in a flop. A
+request that finds this deficit at a non-negative multiple of b is a leader:
+it is the first request that the next grant of its queue must cover. The
+leaders of a participant form a list. The key flop holds the oldest leader's
+delay-line slot with a lap bit, the tail flop the newest slot, and the
+next-leader RAM, indexed by slot, links each leader to the next. A grant
+pops the oldest leader and the next one is read from the RAM and loaded one
+cycle later. An append to an empty list, or to a list whose only leader is
+popped in the same cycle, writes the key flop directly, because the link it
+would write is the word being read. Bit q of ``uncovered`` is set while the
+deficit is positive.
+
+**Keys.** The delay-line slot wraps at 4,096 and the lap bit counts wraps.
+The tournament key is the lap bit compared with the current lap, followed by
+the inverted slot, so the oldest leader has the largest key. Every leader
+lies within one lap of the newest slot, which an assertion checks.
+
+**Decision.** A decision is due after every b-th event. It launches when the
+tree is empty, the previous pop has loaded its next leader, and at least one
+participant has a key. The launch samples every leaf, and the result names
+the winner five cycles later. The grant is applied to the deficit and the
+leader list in that cycle, so the next decision sees it. A decision won by
+the phantom grants nothing. A participant whose flush has started is left
+out of the leaves, and a result naming it is dropped. Among equal keys the
+participant at or after the one following the last winner goes first, then
+the lower number. A decision takes six or seven cycles, within the 8 and 16
+advance cycles of modes 0 and 1.
+
+**Low-latency mode (plan).** In mode 2 the key is the deficit A(q) - C(q),
+largest first, and grants lead requests. A queue is eligible while it has
+cells not yet granted and its granted cells not yet requested, C(q) - A(q),
+are below the head target, which includes the tournament lag. The decision
+timer steps every b cycles, and only while a read ID is free, so that the
+grant rate stays within what 32 read IDs can carry. The winner comes from
+the subtree of queues 0 to 63, three stages deep, which fits the four-cycle
+loop. As built, the RTL has the subtree tap, the deficit key, the per-queue
+count of cells not yet granted and the read-ID condition, but eligibility
+uses the head list count below the head target (32 in the package) instead
+of C(q) - A(q). Low-latency mode is not yet built to its plan.
+
+Bounds and latency
+------------------
+
+The fixed delays and the head bounds are specified in the interface
+specification. The README derives them from the documents' bounds, states
+the tail bound per mode, and gives the low-latency plan.
+
+**Latency cover.** In the lookahead modes the delay line holds L = 208
+entries more than ECQF needs, so a request leaves at least L advance cycles
+after the instant at which ECQF with no memory latency would have had to
+replenish its queue. The path from that instant to a landing that egress
+can see must fit in L. The table gives the path as built, counting from the
+acceptance of the request that completes a decision period. The RTL column
+is derived from the pipeline depths above. The budget column holds
+allocations for waits, which are not derived from a worst case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 10 10
+
+   * - Component
+     - Steps
+     - RTL
+     - Budget
+   * - Tournament lag
+     - ``request`` event, due flag, 5 tree stages to ``grant``
+     - 7
+     - 0
+   * - Routing
+     - grant FIFO, select with the acknowledged count read, decide, decision
+       FIFO. The budget covers a replayed operation ahead.
+     - 3
+     - 2
+   * - Page lookup
+     - request register, accept, lookup, update, response. The budget covers
+       an ``APPEND`` request ahead and the every-other-cycle acceptance.
+     - 4
+     - 4
+   * - Head-append wait
+     - ring entry filled, output register. The budget covers earlier ring
+       entries (transfer cells and reservations), which leave one per cycle.
+     - 2
+     - 40
+   * - Reservation
+     - ``BLOCK`` accepted, read command FIFO. The budget covers a group
+       refill after the previous reservation, about b/2 cycles.
+     - 1
+     - 8
+   * - AR issue
+     - read record taken, AR FIFO to ARVALID. The budget covers a read
+       command ahead.
+     - 1
+     - 2
+   * - Memory
+     - ARVALID to the last R beat, by the memory controller contract
+     - 128
+     - 0
+   * - Landing
+     - R beat registered, landing written and flag set
+     - 2
+     - 0
+   * - Egress
+     - the land stage checks the flag two cycles after the exit, so the
+       landing may come one cycle after the exit
+     - -1
+     - 0
+   * - Total
+     -
+     - 147
+     - 56
+
+The sum is 203 cycles against L = 208, which leaves 5 cycles unallocated. No
+test measures this path directly. A late landing shows as a head miss, which
+the testbench counts.
+
+**Low-latency path.** In mode 2 a grant may come as late as the request it
+covers, so the path from grant to TVALID must fit in the request-to-cell
+delay of 136 cycles (D = 132 plus the 4-cycle egress pipeline), and use case
+2 limits that delay to 140. The plan and the path as built differ:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18
+
+   * - Step
+     - Plan
+     - As built
+   * - Grant to the read command (decision, page ``CONSUME``, append ring,
+       reservation)
+     - 3
+     - 10
+   * - AR issue
+     - (above)
+     - 1
+   * - Memory, ARVALID to last beat
+     - 128
+     - 128
+   * - Landing, forwarded to an output that is already due
+     - 1
+     - 3 (no forwarding)
+   * - Head read and output register
+     - 2
+     - 2
+   * - Total, grant to TVALID
+     - 134
+     - 144
+
+The path as built exceeds the 136-cycle delay by 8 cycles, so mode 2 needs
+the planned short path before use case 2 can pass.
+
+Flush and mode change
+---------------------
+
+A flush runs in ``pbm_flush_seq`` in five steps. First the masks go up and
+the sequencer waits 16 cycles, longer than any pick-to-issue pipeline. From
+then until the flush ends, ingress drops the queue's cells, the lookahead
+refuses its requests, the tail writer masks its ready bits and discards its
+grants, and the replenisher leaves it out of the tournament. Second, the sequencer waits
+until every unit reports that nothing is in flight for the queue. Third, a
+one-cycle ``flush_detach`` pulse clears the queue's counts in every unit and
+moves its tail and head lists onto reclaim chains. Fourth, the page allocator
+splices the queue's page chain onto the free list with one link write and
+refills its prefetch. Fifth, the flush ends. The tail reclaim walk returns
+one slot per cycle. The head reclaim walk returns one slot per cycle, each
+only after it has landed. A real request of the flushed queue that leaves the
+delay line as a placeholder pops and frees its head slot as it leaves.
+
+A mode write that ``pbm_regs`` accepts holds ``hold`` for 5 cycles, which
+keeps TREADY and ``deq_ready_o`` low, and pulses ``clear`` in the third
+cycle. ``clear`` resets every per-queue count, credit, key, leader list, list
+and free list in every unit.

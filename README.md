@@ -5,54 +5,229 @@ queues of 128-byte cells in up to 2 GiB of external DRAM behind on-chip head
 and tail SRAM caches of 4,096 cells each, so that any queue can be dequeued in
 every cell time without a miss. It runs on one 400 MHz clock and targets ASAP7.
 
+A cell enters the tail SRAM and reaches the head SRAM either directly or in a
+block of b cells written to DRAM and read back. A dequeue request waits in a
+delay line, and its cell leaves a fixed number of cycles after the request was
+accepted. A replenishment scheduler refills one queue's head every b request
+slots. The ports and registers are specified in `doc/interface.rst` and the
+units in `doc/architecture.rst`.
+
 ## Block diagram
 
 ```
- s_axis --> pbm_ingress --> pbm_tail_writer --> pbm_mem_port <==AXI4==> DRAM
- (cells)     tail SRAM       writeback,            |
-                             transfers             v landings
- deq -----> pbm_lookahead --> pbm_replenish    pbm_head_egress --> m_axis
- (requests)  delay line       refill choice     head SRAM         (cells)
-                              pbm_page_alloc (page chains, free list)
- APB4 <---> pbm_regs (mode, thresholds, counters, status)
+                            pbm_page_alloc (page chains, free list, flush)
+                                  ^  |
+                         page_req |  | page_rsp
+             commit, tail reads   |  v           write_cmd, beats
+ s_axis --> pbm_ingress <-----> pbm_tail_writer ----------------> pbm_mem_port <==AXI4==> DRAM
+ (cells)        |               ^            |  <--- write_rsp --- |   ^
+                |          grant|      append|             landing |   | read_cmd
+                | commit        |            +-------------+       |   |
+                v               |                          v       v   |
+ deq -----> pbm_lookahead --> pbm_replenish              pbm_head_egress -----> m_axis
+ (requests) delay line      tournament                   head SRAM             (cells)
+                |  ^                                       |  ^
+                |  +--------------- advance ---------------+  |
+                +------------------ exit ---------------------+
+
+ APB4 <---> pbm_regs (mode, thresholds, counters, status, irq_o)
 ```
 
 ## Features
 
-- AXI4-Stream cell intake with a 9-bit queue number and a 16-bit tag.
+- AXI4-Stream cell intake with 1024-bit data, a 9-bit queue number and a
+  16-bit tag, not back-pressured outside reset and mode changes.
 - Dequeue requests as valid plus queue number, and AXI4-Stream cell output
-  with ready.
+  with ready, at a fixed delay after each request.
 - DRAM behind an AXI4 manager port with 1024-bit data, one burst per block,
-  and 32 reads and 32 writes outstanding.
+  and 32 reads and 32 writes outstanding, allocated in 64 KB pages.
 - Three run-time modes: lookahead with 512 queues and b=8, lookahead with 256
   queues and b=16, and low latency with 64 queues and b=4.
-- DRAM allocated in 64 KB pages, 32,768 of them.
-- APB4 registers for the mode, thresholds, counters and status.
+- Earliest-critical-queue-first replenishment over a pipelined tournament of
+  513 participants, with a phantom queue for idle and refused request slots.
+- Lazy writeback above a threshold, and direct tail-to-head transfers for
+  queues with nothing in DRAM.
+- Queue flush under traffic, poisoning of cells hit by AXI errors, read and
+  write deadlines, and placeholder cells for refused requests.
+- APB4 registers for the mode, thresholds, occupancy, counters and status,
+  with a C header in `include/pbm_regs.h`.
 
-## Running the tests
+## Repository layout
 
-You need Verilator 5, slang, Yosys with `read_slang`, Python 3.11 and
-cocotb 2.1 (`pip install cocotb==2.1.0 cocotbext-axi cocotbext-apb`). From the
-repository root, run:
+| Path | Contents |
+|---|---|
+| `rtl/` | One module per file, the package `pbm_pkg.sv`, the assertion macros `pbm_assert.svh`, and the file lists `pbm_sim.f` and `pbm_asap7.f` |
+| `rtl/asap7/` | The RAM wrapper tiled from ASAP7 `fakeregfile_128x64` macros |
+| `dv/run_tests.py` | Test runner behind `make test` |
+| `dv/top/` | Top-level cocotb testbench: reference model, scoreboard, DRAM shim, tests |
+| `dv/unit/` | Unit testbenches |
+| `dv/models/` | Simulation model of the register-file macro |
+| `dv/mutants/` | Mutant drawing and running scripts |
+| `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written for the project, and taken from elsewhere |
+| `model/` | Murphi models |
+| `doc/` | Interface specification, microarchitecture and design review |
+| `include/pbm_regs.h` | Register map for software |
+| `syn/` | OpenROAD flow configuration, SDC and timing report scripts |
+| `lint/verilator.vlt` | Verilator waivers, each with its reason |
+| `.ci/run` | CI entry point |
 
-```
-make lint elab test
-```
+## Running
 
-`make test` runs `dv/run_tests.py`, which finds every `tests.toml` under `dv/`,
-builds each configuration once with Verilator and runs the tests in parallel.
-It closes with a line `summary: N passed, M failed`. You can run a subset with
-`python3 dv/run_tests.py --filter REGEX` and list the tests with `--list`.
+You need Verilator 5, slang, Verible, Yosys with `read_slang`, Python 3.11
+and cocotb 2.1 (`pip install cocotb==2.1.0 cocotbext-axi cocotbext-apb`).
+`make model` needs rumur (`apt-get install rumur`), and `make synth` needs
+the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
+`/opt/orfs/flow`). Run every target from the repository root.
 
-Other targets are `make format` and `make format-check` (Verible) and
-`make model` (Murphi models, run outside CI).
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds |
+| `make elab` | Elaborates both builds with Yosys and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make test` | Builds and runs every test listed in a `tests.toml` under `dv/`, in parallel, and ends with `summary: N passed, M failed` |
+| `make mutants` | Applies each row of the mutant table to a copy of the tree and runs its test |
+| `make model` | Runs the Murphi models in `model/`, outside CI |
+| `make synth` | Synthesizes the full-size design for ASAP7 and times it at the slow corner |
+| `make format`, `make format-check` | Formats the RTL with Verible, or checks it |
+
+CI (`.ci/run`) runs `make lint elab test`. You can run a subset of the tests
+with `python3 dv/run_tests.py --filter REGEX` and list them with `--list`.
 
 ## Measured results
 
+No figure below has been measured yet. Each row names the target that
+measures it.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Head misses, use case 1, modes 0 and 1 | 0 | not yet measured | `make test` (`top_uc1_*`) |
+| Tail overflows, use case 1, modes 0 and 1 | 0 | not yet measured | `make test` (`top_uc1_*`) |
+| Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | not yet measured | `make test` (`top_uc1_*`) |
+| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | not yet measured | `make test` (`top_uc1_*`) |
+| `TAIL_HIGH_WATER`, modes 0, 1 and 2 | at most 4,096 (derived below: 3,714, 4,002, 3,186) | not yet measured | `make test` (`top_uc1_*`, no mode-2 run yet) |
+| Request-to-cell delay, mode 2 (use case 2) | constant, at most 140 cycles (136 by design) | not yet measured | `make test` (no test yet) |
+| AXI bursts per departed cell (use case 3) | below 1/20 | not yet measured | `make test` (no test yet) |
+| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | not yet measured | `make test` (no test yet) |
+| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | not yet measured | `make test` (checked at the end of every top-level run) |
+| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | not yet measured | `make test` (no test yet) |
+| Setup slack at 400 MHz, slow corner | at least 0 | not yet measured | `make synth` |
+| Mutants caught | 30 drawn, at most 2 waived | not yet measured | `make mutants` |
+| Murphi models | no violation, each under 5 minutes | not yet measured | `make model` |
 
-Figures are added here together with the make target that measured them.
+## Bounds and delays
+
+The head-cache bounds come from the "SRAM/DRAM results" slide of "OR Project
+Group II: Packet Buffer Proposal". For Q queues and b cells per DRAM access,
+the head SRAM needs Q(b-1) cells with a lookahead, and Qb(2 + ln Q) cells with
+none. Both assume that a replenishment reaches the cache at once. Here a
+read takes up to 128 cycles and the scheduler takes several cycles to decide,
+and both bounds are extended to cover that.
+
+### Lookahead modes
+
+With earliest-critical-queue-first (ECQF) replenishment and a lookahead of
+Q(b-1) + 1 requests, the head needs at most Q(b-1) cells when replenishment
+is instant. The block changes three things.
+
+1. **Phantom queue.** A refused or idle delay-line entry is a request of a
+   phantom queue, so that the scheduler sees one request per advance cycle.
+   ECQF then runs over Q + 1 participants, which needs a lookahead of
+   (Q+1)(b-1) + 1 entries and holds at most (Q+1)(b-1) cells, the phantom's
+   included. A phantom grant takes no slot, so the real cells stay within
+   (Q+1)(b-1) = Q(b-1) + b - 1.
+2. **Latency cover.** The delay line holds L = 208 more entries, so a request
+   leaves at least L advance cycles after ECQF counts it served. The path
+   from a decision to a landing that egress can see is 147 cycles as built,
+   with 56 cycles budgeted for waits (see "Bounds and latency" in
+   `doc/architecture.rst`). At most one request passes per advance cycle, so
+   at most L cells that ECQF counts as gone are still in the head.
+3. **Read-out.** One more slot is kept for the cell that egress is reading.
+
+The delay line therefore holds D = (Q+1)(b-1) + 1 + L entries, a cell leaves
+D + 4 cycles after its request while egress is not back-pressured, and the
+head holds at most (Q+1)(b-1) + L + 1 = Q(b-1) + b + L cells. D and the head
+bound are the same number.
+
+| Mode | Q | b | Q(b-1) | (Q+1)(b-1) + 1 | L | D | Request to cell | Head bound |
+|---|---|---|---|---|---|---|---|---|
+| 0 | 512 | 8 | 3,584 | 3,592 | 208 | 3,800 | 3,804 | 3,800 |
+| 1 | 256 | 16 | 3,840 | 3,856 | 208 | 4,064 | 4,068 | 4,064 |
+
+In mode 1 both the delay line and the head SRAM hold 4,096 entries, which
+limits L to 240. The head bound is the design's argument and has not been
+proved. The testbench checks `HEAD_HIGH_WATER` against it, and that has not
+been run yet.
+
+### Low-latency mode (plan, not yet built)
+
+Mode 2 is not yet built to this plan (see "Replenishment" in
+`doc/architecture.rst`), so the figures below are the plan's. For Q = 64 and
+b = 4 the documents' bound for most-deficited-queue-first (MDQF) replenishment
+with no lookahead is Qb(2 + ln Q) = 256 x 6.159 = 1,577 cells.
+
+1. **Read latency.** MDQF runs on granted cells: a grant counts in the
+   deficit A(q) - C(q) as soon as it is made. The bound then holds for cells
+   granted and not yet requested, C(q) - A(q), slots reserved for reads in
+   flight included. A grant is made no later than the request it covers, and
+   the planned path from grant to TVALID is 134 cycles, within the 136-cycle
+   request-to-cell delay (D = 132). The cell is therefore in the head when its
+   request leaves.
+2. **Waiting requests.** Cells whose requests wait in the delay line or in
+   egress add at most 136 cells, one request per cycle.
+3. **Tournament lag.** A decision names its winner 3 cycles after launch, with
+   the previous grant applied, so at most one grant of b = 4 cells is decided
+   on old keys. The per-queue head target is raised from b(2 + ln Q) = 24.6
+   to 32 cells to absorb this lag and the slower decision rate while read IDs
+   are exhausted.
+
+The planned head bound is 1,577 + 136 + 4 = 1,717 cells, and the planned
+request-to-cell delay is 136 cycles against the limit of 140. As built, the
+path from grant to TVALID is 144 cycles, 8 more than the delay.
+
+### Tail bound
+
+Above `HIGH_WATERMARK` (3,072 at reset) every queue with at least b unwritten
+cells and no credit is ready for writeback. Below it, a queue with nothing in
+DRAM and uncovered requests is held back. The tail grows only while the
+writer has no full block to write or cannot write it. With no full block
+waiting, every queue holds at most b - 1 unwritten cells, so the unwritten
+cells number at most the larger of Q(b-1) and `HIGH_WATERMARK`. The other
+terms come from the RTL pipeline depths and the memory controller contract.
+
+| Term | Cells | Mode 0 | Mode 1 | Mode 2 |
+|---|---|---|---|---|
+| Partial blocks | larger of Q(b-1) and 3,072 | 3,584 | 3,840 | 3,072 |
+| A full block waiting for the writer, plus cells arriving in the intake and pick pipelines (6 cycles) | b + 6 | 14 | 22 | 10 |
+| Cells covered by credit and waiting for their transfer | b | 8 | 16 | 4 |
+| Retained copies during one write round trip: tail read 4, write buffer and W FIFO 2, burst b, response 64, capture 1, retirement 3, release b, free 2 | 2b + 76 | 92 | 108 | 84 |
+| Write-acceptance stalls, at most 16 cycles in any 1,024-cycle window | 16 | 16 | 16 | 16 |
+| Total | | 3,714 | 4,002 | 3,186 |
+| Spare in 4,096 | | 382 | 94 | 910 |
+
+After a stall the writer catches up at 1 - 0.977 = 0.023 cells per cycle, in
+about 700 cycles, before the next window's stalls.
+
+This sum assumes that written cells are freed as fast as cells arrive. As
+built, the write table retires records in order and spends b + 3 cycles on
+each (retirement, result, and the release of b retained slots one per cycle),
+so written cells are freed at b/(b+3) cells per cycle at most: 0.73 in mode
+0, 0.84 in mode 1 and 0.57 in mode 2, against 0.977 arriving. When a larger
+share of the arriving cells must go to DRAM, as in the fill-and-drain
+pattern, the retained copies grow to the 32-record limit (256, 512 and 128
+cells) and full blocks then accumulate. At the record limit mode 1 needs
+3,840 + 22 + 16 + 512 + 16 = 4,406 cells, 310 more than the tail holds.
+Mode 1 therefore fits in 4,096 cells, with 94 to spare, only while the write
+path keeps pace with arrivals, and as built it does not fit under sustained
+writeback. `TAIL_HIGH_WATER` has not been measured yet.
+
+### Burst ratio at light load
+
+Use case 3 asks for fewer than one AXI burst per 20 departed cells at 30% load
+over 64 queues with backlogs under b. The figure is
+(`READ_BURSTS` + `WRITE_BURSTS`) / `CELLS_DEPARTED`, read from the counters
+at the end of the run. A queue with fewer than b unwritten cells is not
+ready for writeback, and a queue with nothing in DRAM is not read, so the
+design expects no burst at all. The figure has not been measured, and the test
+that measures it (`make test`) has not been written yet.
 
 ## Known issues
 
