@@ -53,6 +53,7 @@ module pbm_tail_lists
   typedef struct packed {
     logic   valid;
     logic   pop;
+    logic   from_first;
     queue_t queue;
     slot_t  slot;
     logic   free;
@@ -87,6 +88,9 @@ module pbm_tail_lists
   logic                         append_last_valid_q;
   queue_t                       append_last_queue_q;
   list_word_t                   append_last_word_q;
+  logic                         append_last_empty_q;
+  logic                         lookup_nonempty_q;
+  logic                         append_nonempty;
   logic                         head_last_valid_q;
   queue_t                       head_last_queue_q;
   slot_t                        head_last_slot_q;
@@ -102,6 +106,7 @@ module pbm_tail_lists
   slot_t                        read_slot;
   logic                         pop_last;
   logic                         pop_tail_match;
+  logic                         pop_from_first;
   logic                         first_is_tail;
   logic                         link_is_tail;
   logic                         recent_is_tail;
@@ -139,8 +144,20 @@ module pbm_tail_lists
   assign pop_chase = data_q.valid && data_q.pop && !data_q.last && (data_q.queue == read_q.queue);
   assign pop_recent = head_last_valid_q && (head_last_queue_q == read_q.queue);
 
+  // Take the select flop of the popped queue at the request, so no 512-way
+  // mux sits on the chase path, and apply the updates of the cycle between.
   always_comb begin
-    if (from_first_q[read_q.queue]) begin
+    pop_from_first = read_q.from_first;
+    if (data_q.valid && data_q.pop && (data_q.queue == read_q.queue)) begin
+      pop_from_first = 1'b0;
+    end
+    if (append_last_valid_q && append_last_empty_q && (append_last_queue_q == read_q.queue)) begin
+      pop_from_first = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (pop_from_first) begin
       pop_head = pop_word.first;
       pop_tail_match = first_is_tail;
     end else if (pop_chase) begin
@@ -176,8 +193,19 @@ module pbm_tail_lists
   // so the append then starts a new list instead of linking to a freed slot.
   assign append_base = (append_last_valid_q && (append_last_queue_q == append_queue_i))
       ? append_last_word_q : lookup_word_ram;
-  assign append_empty = !nonempty_q[append_queue_i]
-      || (pop_last && (read_q.queue == append_queue_i));
+  assign append_empty = !append_nonempty || (pop_last && (read_q.queue == append_queue_i));
+
+  // Take the flag of the appended queue at the lookup and apply the updates
+  // of the cycle between, as for the pop select.
+  always_comb begin
+    append_nonempty = lookup_nonempty_q;
+    if (data_q.valid && data_q.pop && data_q.last && (data_q.queue == append_queue_i)) begin
+      append_nonempty = 1'b0;
+    end
+    if (append_last_valid_q && (append_last_queue_q == append_queue_i)) begin
+      append_nonempty = 1'b1;
+    end
+  end
   assign append_word.tail = append_slot_i;
   assign append_word.first = append_empty ? append_slot_i : append_base.first;
   assign link_write = append_valid_i && !append_empty;
@@ -335,10 +363,11 @@ module pbm_tail_lists
       // Advance the read pipeline
       read_q.valid        <= read_valid_i;
       if (read_valid_i) begin
-        read_q.pop   <= pop_request;
-        read_q.queue <= read_i.queue;
-        read_q.slot  <= read_i.slot;
-        read_q.free  <= read_i.free_slot;
+        read_q.pop        <= pop_request;
+        read_q.from_first <= from_first_q[read_i.queue];
+        read_q.queue      <= read_i.queue;
+        read_q.slot       <= read_i.slot;
+        read_q.free       <= read_i.free_slot;
       end
       data_q.valid <= read_q.valid;
       if (read_q.valid) begin
@@ -376,6 +405,10 @@ module pbm_tail_lists
     if (append_valid_i) begin
       append_last_queue_q <= append_queue_i;
       append_last_word_q  <= append_word;
+      append_last_empty_q <= append_empty;
+    end
+    if (lookup_valid_i) begin
+      lookup_nonempty_q <= nonempty_q[lookup_queue_i];
     end
     if (head_write) begin
       head_last_queue_q <= data_q.queue;
