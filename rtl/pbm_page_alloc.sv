@@ -95,7 +95,6 @@ module pbm_page_alloc
   logic                                    state_read;
   queue_t                                  state_read_queue;
   logic                                    state_write;
-  chain_t                                  state_write_data;
   logic                                    state_last_valid_q;
   queue_t                                  state_last_queue_q;
   chain_t                                  state_last_q;
@@ -301,8 +300,6 @@ module pbm_page_alloc
   assign page_rsp_o = rsp_q;
 
   // Write the chain
-  assign state_write_data = chain_next;
-
   always_comb begin
     live_d = live_q;
     if (update_q.valid && (update_q.req.op == PAGE_OP_APPEND) && append_ok) begin
@@ -326,7 +323,7 @@ module pbm_page_alloc
       .clk_i       (clk_i),
       .write_en_i  (state_write),
       .write_addr_i(update_q.req.queue),
-      .write_data_i(state_write_data),
+      .write_data_i(chain_next),
       .read_en_i   (state_read),
       .read_addr_i (state_read_queue),
       .read_data_o (state_ram)
@@ -360,7 +357,8 @@ module pbm_page_alloc
 
   // Drive the link RAM
   // Request lookups and refills share the read port. Writes come from the
-  // update stage, from the fresh-page clear one cycle later and from the
+  // update stage, from the clear of a newly allocated page's word one cycle
+  // later, which removes any poison left from its last use, and from the
   // splice, which runs only with the request pipeline empty.
   assign link_read = lookup_link_read || refill;
   assign link_read_page = lookup_link_read ? lookup_link_page : free_head_q;
@@ -556,7 +554,7 @@ module pbm_page_alloc
       state_last_valid_q <= state_write;
       if (state_write) begin
         state_last_queue_q <= update_q.req.queue;
-        state_last_q       <= state_write_data;
+        state_last_q       <= chain_next;
       end
 
       // Keep a link write that a read of the same page missed

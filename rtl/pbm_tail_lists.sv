@@ -206,6 +206,8 @@ module pbm_tail_lists
       append_nonempty = 1'b1;
     end
   end
+
+  // Build the new list word
   assign append_word.tail = append_slot_i;
   assign append_word.first = append_empty ? append_slot_i : append_base.first;
   assign link_write = append_valid_i && !append_empty;
