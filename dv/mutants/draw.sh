@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Draw mutant lines for one unit and append them to the mutant table
 #
-# usage: dv/mutants/draw.sh UNIT COUNT
+# usage: dv/mutants/draw.sh UNIT COUNT [FILE...]
 # Lines are drawn with shuf from the unit's RTL files, half from control
 # lines and half from data lines, and each line's fault is drawn from the
 # fixed operator list in operators.txt. Rows are only ever added.
@@ -10,6 +10,7 @@ cd "$(dirname "$0")/../.."
 
 unit=$1
 count=$2
+shift 2
 table=dv/mutants/mutants.tsv
 operators=dv/mutants/operators.txt
 seed="armadale-$unit"
@@ -18,7 +19,7 @@ seed="armadale-$unit"
 random_source() { yes "$seed" | head -c 65536; }
 
 # List candidate lines of the unit's files
-files=$(ls rtl/pbm_"$unit".sv rtl/pbm_"$unit"_*.sv 2>/dev/null || true)
+files=${*:-$(ls rtl/pbm_"$unit".sv rtl/pbm_"$unit"_*.sv 2>/dev/null || true)}
 [ -n "$files" ] || { echo "draw: no RTL for unit $unit"; exit 1; }
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT

@@ -38,11 +38,15 @@ def apply(row, tree):
     return None
 
 
-def run_test(row, tree):
-    command = [sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(row['test'])}$", "-j", "2"]
+def run_test(row, tree, pattern=None):
+    pattern = pattern or f"^{re.escape(row['test'])}$"
+    command = [sys.executable, "dv/run_tests.py", "--filter", pattern, "-j", "4"]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     (tree / "mutant.log").write_text(result.stdout + result.stderr)
-    outcomes = re.findall(r"^end\s+\S+\s+(\S+)", result.stdout, re.MULTILINE)
+    ends = re.findall(r"^end\s+(\S+)\s+(\S+)", result.stdout, re.MULTILINE)
+    if pattern != f"^{re.escape(row['test'])}$":
+        print("\n".join(f"  {name} {outcome}" for name, outcome in ends), flush=True)
+    outcomes = [outcome for _, outcome in ends]
     if not outcomes:
         return "NOT RUN"
     if "BUILD" in outcomes or "CONFIG" in outcomes:
@@ -57,9 +61,18 @@ def run_test(row, tree):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids to run; default every row with a test")
+    parser.add_argument("--against", metavar="REGEX", help="run the given rows against every matching test")
     arguments = parser.parse_args()
 
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+    if arguments.against:
+        for row in rows:
+            if row["id"] in arguments.ids:
+                tree = WORK / row["id"]
+                copy_tree(tree)
+                problem = apply(row, tree)
+                print(f"mutant {row['id']} " + (problem or run_test(row, tree, arguments.against)), flush=True)
+        return 0
     selected = [row for row in rows if row["test"] != "-" and (not arguments.ids or row["id"] in arguments.ids)]
     if not selected:
         print("mutants: no mutant has a test yet")
