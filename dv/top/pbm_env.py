@@ -53,6 +53,7 @@ FLAG_DEQ_READY = 4
 FLAG_M_VALID = 8
 FLAG_R_READY = 16
 FLAG_B_READY = 32
+RESPONSE_READY = FLAG_R_READY | FLAG_B_READY
 
 # TREADY must have been high this long before a low deq_ready needs a reason
 STALL_GRACE = 32
@@ -103,6 +104,9 @@ class PbmEnv:
         self.waiting_valid = True
         self.valid_seen = False
         self.hold_requests = False
+        self.aborted = False
+        self.response_ready_low = 0
+        self.first_response_ready_low = None
         self.in_reset = False
         self.resets = 0
         self.watch_cycle = None
@@ -119,7 +123,7 @@ class PbmEnv:
         dut.deq_valid.value = 0
         dut.deq_queue.value = 0
         dut.m_axis_tready.value = 1
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=True)
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.log.setLevel("WARNING")
         self.shim = DramShim(dut, dut.clk, dut.rst_n, self.model.mode, self.rng, CLOCK_PERIOD_PS,
@@ -258,6 +262,10 @@ class PbmEnv:
                 self.in_reset = False
                 if cycle == self.watch_cycle:
                     self.first_flags = flags
+                if flags & RESPONSE_READY != RESPONSE_READY:
+                    self.response_ready_low += 1
+                    if self.first_response_ready_low is None:
+                        self.first_response_ready_low = cycle
                 if self.s_valid and flags & FLAG_S_READY:
                     self.cell_accepted(cycle)
                 if flags & FLAG_DEQ_READY:
@@ -355,8 +363,10 @@ class PbmEnv:
             f"backlog {self.available.backlog}, failures {sb.failure_count}, "
             f"stalls {self.stall_cycles}, AR {self.shim.counts['read_bursts']}, "
             f"AW {self.shim.counts['write_bursts']}, {cycles / max(elapsed, 1e-6):.0f} cycles/s")
-        if sb.failure_count > sb.max_failures:
-            raise TestFailure(self.failure_text("too many failures, stopping early"))
+        if sb.failure_count > sb.max_failures and not self.aborted:
+            self.log.error(f"[{self.seed}] more than {sb.max_failures} failures, stopping the traffic")
+            self.aborted = True
+            self.traffic = None
 
     # Running traffic
     async def run(self, traffic, cycles=None, until=None, timeout=None):
@@ -368,7 +378,7 @@ class PbmEnv:
             await self.wait_cycles(cycles)
             return
         limit = self.cycle + (timeout or 10_000_000)
-        while not until():
+        while not until() and not self.aborted:
             await RisingEdge(self.dut.clk)
             if self.cycle > limit:
                 raise TestFailure(self.failure_text(f"traffic did not finish by cycle {limit}"))
@@ -382,7 +392,7 @@ class PbmEnv:
         """Wait until every cell was requested and every output left."""
         mode = self.model.mode
         limit = self.cycle + (timeout or (4 * mode.cell_delay + 2 * self.available.backlog + 20000))
-        while True:
+        while not self.aborted:
             arrivals_done = self.traffic is None or getattr(self.traffic, "arrivals_done",
                                                             lambda c: True)(self.cycle)
             if (arrivals_done and not self.s_valid and not self.deq_valid
@@ -473,7 +483,8 @@ class PbmEnv:
     async def check_end(self, drained=True, counters=True, skip=(), quiet=400):
         """Final checks: outputs, contract, counters, occupancy and high-water marks."""
         await self.wait_cycles(quiet)
-        self.scoreboard.finish(self.cycle)
+        if not self.aborted:
+            self.scoreboard.finish(self.cycle)
         report = []
         if counters:
             seen = await self.read_counters()
@@ -511,6 +522,10 @@ class PbmEnv:
                     self.problem(self.cycle, queue, "QUEUE_OCCUPANCY 0 after draining", f"{value}")
         for cycle, text in self.shim.violations:
             self.scoreboard.fail("memory contract", cycle, None, "manager keeps the contract", text)
+        if self.response_ready_low:
+            self.scoreboard.fail("RREADY/BREADY low", self.first_response_ready_low, None,
+                                 "RREADY and BREADY high outside reset",
+                                 f"low in {self.response_ready_low} cycles")
         if self.stall_cycles:
             self.scoreboard.fail("deq_ready low", self.first_stall, None,
                                  f"deq_ready high while TREADY was high for {STALL_GRACE} cycles",
@@ -525,6 +540,8 @@ class PbmEnv:
             self.log.info(f"[{self.seed}] counters: {line}")
         if self.scoreboard.failure_count:
             raise TestFailure(self.failure_text("checks failed"))
+        if self.aborted:
+            raise TestFailure(self.failure_text("stopped early"))
 
     def failure_text(self, headline):
         sb = self.scoreboard
@@ -573,7 +590,7 @@ async def run_case(dut, seed, mode, pattern, run_cycles, fill=None, shim=None, t
         if wrong:
             env.scoreboard.fail("fixed delay", env.cycle, None, f"every delay {expected}",
                                 f"other delays {dict(list(wrong.items())[:8])}")
-    if before_end is not None:
+    if before_end is not None and not env.aborted:
         before_end(env)
-    await env.check_end(counters=counters, skip=skip)
+    await env.check_end(drained=not env.aborted, counters=counters, skip=skip)
     return env

@@ -128,7 +128,7 @@ class PbmModel:
         self.counts = dict.fromkeys(
             ("cells_accepted", "cells_stored", "drop_invalid", "drop_flushing",
              "requests_accepted", "requests_real", "refused_empty", "refused_invalid",
-             "refused_flushed"), 0)
+             "refused_flushed", "flushed_in_line"), 0)
         self.stored_per_queue = [0] * len(self.queues)
 
     def set_mode(self, mode):
@@ -141,12 +141,22 @@ class PbmModel:
         return sum(len(q) for q in self.queues)
 
     # Flush bookkeeping
-    def start_flush(self, queue):
+    def start_flush(self, queue, cycle=None):
+        """Start a flush that takes effect in cycle (the cycle after the FLUSH write).
+
+        Its stored cells are discarded, and its real requests still in the
+        delay line leave as flushed placeholders.
+        """
         self.flushing.add(queue)
+        self.queues[queue].clear()
+        for entry in self.in_line:
+            if entry.queue == queue and entry.status == STATUS_OK:
+                entry.status = STATUS_FLUSHED
+                entry.cell = None
+                self.counts["flushed_in_line"] += 1
 
     def end_flush(self, queue):
         self.flushing.discard(queue)
-        self.queues[queue].clear()
 
     # Intake
     def accept_cell(self, cycle, queue, tag, data):

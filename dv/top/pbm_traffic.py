@@ -199,9 +199,15 @@ class Phases:
         elapsed = cycle - self.start
         if elapsed < self.fill_end:
             return None
-        if elapsed >= self.run_end and not self.drain:
+        if elapsed < self.run_end:
+            return self.pattern.departure(cycle, available)
+        if not self.drain:
             return None
-        return self.pattern.departure(cycle, available)
+        queue = self.pattern.departure(cycle, available)
+        if queue is None and available.ready:
+            # Drain what the pattern leaves behind
+            queue = available.ready.choice(self.pattern.rng)
+        return queue
 
     def arrivals_done(self, cycle):
         return cycle - self.start >= self.run_end

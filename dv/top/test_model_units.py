@@ -60,6 +60,21 @@ def test_refusal_precedence():
     assert model.counts["drop_invalid"] == 1
 
 
+def test_flush_turns_pending_real_requests_into_placeholders():
+    model = PbmModel(2)
+    for cycle in range(4):
+        model.accept_cell(cycle, 6, cycle, cycle)
+    first = model.step(10, 6)
+    second = model.step(11, 6)
+    model.start_flush(6, 12)
+    assert first.status == STATUS_FLUSHED and first.cell is None
+    assert second.status == STATUS_FLUSHED
+    assert model.accept_cell(12, 6, 0, 0) == "flushing"
+    assert model.step(12, 6).status == STATUS_FLUSHED
+    model.end_flush(6)
+    assert model.step(13, 6).status == STATUS_EMPTY
+
+
 def test_per_queue_order():
     model = PbmModel(0)
     for index in range(6):

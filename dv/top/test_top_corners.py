@@ -184,9 +184,10 @@ async def reset_in_traffic(dut, name, mode, shim=None):
     first, flags, value, waits = await env.reset_with_access()
     env.log.info(f"[{env.seed}] reset released, first cycle {first}: flags 0x{flags or 0:02x}, "
                  f"MODE read {value} after {waits} wait cycles")
-    if flags is None or not flags & 2 or not flags & 4:
-        env.problem(first, None, "s_axis_tready and deq_ready high in the first cycle after reset",
-                    f"flags 0x{flags or 0:02x}")
+    if flags is None or flags & 0x36 != 0x36:
+        env.problem(first, None, "s_axis_tready, deq_ready, RREADY and BREADY high in the first "
+                    "cycle after reset", f"flags 0x{flags or 0:02x} (bit 1 TREADY, 2 deq_ready, "
+                    "4 RREADY, 5 BREADY)")
     if value != 0 or waits > 0:
         env.problem(first, None, "MODE reads its reset value 0 with no wait state",
                     f"value {value}, {waits} wait cycles")

@@ -14,7 +14,7 @@ from pbm_model import CELL_BYTES, MODES, READ_LATENCY_MAX, dram_address
 
 async def start(dut, config, seed):
     rng = random.Random(seed)
-    Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=True)
+    Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
     dut.rst_n.value = 0
     mode = MODES[0]
     shim = DramShim(dut, dut.clk, dut.rst_n, mode, rng, CLOCK_PERIOD_PS, config=config,

@@ -19,3 +19,9 @@ async def smoke_mode0_backpressure(dut):
     await run_case(dut, "smoke-mode0-backpressure-clover", 0, Uniform, 8000, fill=2000,
                    shim=ShimConfig(read_latency="random", write_latency="random"),
                    tready=lambda env: pause_bursts(env.rng, 0.2), fixed_delay=False)
+
+
+@cocotb.test()
+async def smoke_mode0_uniform(dut):
+    """Mode 0, uniform traffic at line rate for a short run."""
+    await run_case(dut, "smoke-mode0-uniform-basil", 0, Uniform, 8000, fill=2000)
