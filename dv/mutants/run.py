@@ -43,7 +43,8 @@ def run_test(row, tree, pattern=None):
     command = [sys.executable, "dv/run_tests.py", "--filter", pattern, "-j", "4"]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     (tree / "mutant.log").write_text(result.stdout + result.stderr)
-    ends = re.findall(r"^end\s+(\S+)\s+(\S+)", result.stdout, re.MULTILINE)
+    ends = re.findall(r"^end\s+(.*?)\s+(PASS|XPASS|XFAIL|FAIL|TIMEOUT|CRASH|BUILD|CONFIG)\s+[0-9.]+s",
+                      result.stdout, re.MULTILINE)
     if pattern != f"^{re.escape(row['test'])}$":
         print("\n".join(f"  {name} {outcome}" for name, outcome in ends), flush=True)
     outcomes = [outcome for _, outcome in ends]
