@@ -28,7 +28,7 @@ BUILD_TIMEOUT = 1800
 TAIL_LINES = 15
 
 COMMON_KEYS = {"name", "kind", "sources", "top", "defines", "parameters", "timeout", "xfail", "seeds"}
-KIND_KEYS = {"sv": set(), "cocotb": {"module", "testcase", "env"}}
+KIND_KEYS = {"sv": set(), "cocotb": {"module", "testcase", "env"}, "pytest": {"module"}}
 REQUIRED_KEYS = {"name", "kind", "sources", "top", "timeout"}
 
 VERILATOR_FLAGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
@@ -156,12 +156,14 @@ def parse_test(table: dict, directory: Path) -> Test:
     name = table.get("name")
     if not isinstance(name, str) or not re.fullmatch(r"[A-Za-z0-9_.-]+", name):
         raise ConfigError("name must be a string of letters, digits, '_', '.' or '-'")
+    kind = table.get("kind")
+    if kind == "pytest":
+        return parse_pytest(name, table, directory)
     missing = REQUIRED_KEYS - table.keys()
     if missing:
         raise ConfigError(f"{name}: missing {', '.join(sorted(missing))}")
-    kind = table["kind"]
     if kind not in KIND_KEYS:
-        raise ConfigError(f"{name}: kind must be 'sv' or 'cocotb'")
+        raise ConfigError(f"{name}: kind must be 'sv', 'cocotb' or 'pytest'")
     unknown = table.keys() - COMMON_KEYS - KIND_KEYS[kind]
     if unknown:
         raise ConfigError(f"{name}: unknown keys {', '.join(sorted(unknown))}")
@@ -229,6 +231,22 @@ def parse_test(table: dict, directory: Path) -> Test:
         check_type(name, "env", env, (dict,), "a table")
         test.env = {str(key): str(value) for key, value in env.items()}
     return test
+
+
+def parse_pytest(name: str, table: dict, directory: Path) -> Test:
+    """Python tests of the testbench itself: no HDL build, pytest decides."""
+    unknown = table.keys() - {"name", "kind", "module", "timeout", "xfail"}
+    if unknown:
+        raise ConfigError(f"{name}: unknown keys {', '.join(sorted(unknown))}")
+    module = table.get("module")
+    if not isinstance(module, str) or not (directory / f"{module}.py").is_file():
+        raise ConfigError(f"{name}: pytest tests need a module beside tests.toml")
+    check_type(name, "timeout", table.get("timeout"), (int, float), "a number of seconds")
+    xfail = table.get("xfail")
+    if xfail is not None:
+        check_type(name, "xfail", xfail, (str,), "a string giving the reason")
+    return Test(name=name, kind="pytest", top="", timeout=float(table["timeout"]), directory=directory,
+                files=[], incdirs=[], defines={}, parameters={}, xfail=xfail, seeds=[None], module=module)
 
 
 def discover() -> tuple[list[Test], list[Result]]:
@@ -456,7 +474,7 @@ def run_once(test: Test, seed: str | None, builds: Builds) -> Result:
     start = time.monotonic()
 
     try:
-        ok, detail, build_dir = builds.get(test)
+        ok, detail, build_dir = (True, "", ROOT) if test.kind == "pytest" else builds.get(test)
         if not ok:
             outcome, message = BUILD_ERROR, detail
         else:
@@ -488,6 +506,9 @@ def execute(test: Test, seed: str | None, build_dir: Path) -> tuple[str, str]:
         run_dir.mkdir(parents=True, exist_ok=True)
         if test.kind == "sv":
             command = [str(build_dir / "obj" / "sim")] + plusargs
+        elif test.kind == "pytest":
+            command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                       str(test.directory / f"{test.module}.py")]
         else:
             results = run_dir / "results.xml"
             results.unlink(missing_ok=True)
@@ -516,6 +537,10 @@ def execute(test: Test, seed: str | None, build_dir: Path) -> tuple[str, str]:
             return TIMEOUT, f"timed out after {test.timeout:.0f}s, {where}"
         if test.kind == "sv":
             passed, reason = sv_verdict(log, status)
+        elif test.kind == "pytest":
+            text = log.read_text(errors="replace")
+            passed = status == 0 and re.search(r"\b[1-9][0-9]* passed\b", text) is not None
+            reason = f"pytest exit code {status}"
         else:
             passed, reason = cocotb_verdict(log, results, status, test.testcase)
         if passed:
