@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from pbm_memory import DramShim, ShimConfig
-from pbm_model import MODES, PAGE_COUNT, SLOTS, PbmModel
+from pbm_model import MODES, PAGE_COUNT, PbmModel
 from pbm_scoreboard import Scoreboard
 from pbm_traffic import Availability
 
@@ -471,7 +471,7 @@ class PbmEnv:
             "WRITE_SLVERR": shim["write_slverr"],
             "WRITE_DECERR": shim["write_decerr"],
             "CONTRACT_VIOLATIONS": shim["unknown_ids"],
-            "LATE_RESPONSES": None,
+            "LATE_RESPONSES": shim["late_beats"] + shim["late_b"],
             "READ_BURSTS": shim["read_bursts"],
             "WRITE_BURSTS": shim["write_bursts"],
             "FLUSHES": self.flushes,
@@ -502,7 +502,8 @@ class PbmEnv:
         self.tail_high = tail_high
         self.head_high = head_high
         head_bound = self.model.mode.head_bound
-        for name, value, bound in (("TAIL_HIGH_WATER", tail_high, SLOTS),
+        tail_bound = self.model.mode.tail_bound
+        for name, value, bound in (("TAIL_HIGH_WATER", tail_high, tail_bound),
                                    ("HEAD_HIGH_WATER", head_high, head_bound)):
             if value > bound:
                 self.problem(self.cycle, None, f"{name} at most {bound}", f"{value}")
@@ -533,8 +534,8 @@ class PbmEnv:
         self.log.info(f"[{self.seed}] outputs {self.scoreboard.outputs}, real "
                       f"{self.scoreboard.real_outputs}, poisoned {self.scoreboard.poisoned_outputs}; "
                       f"{self.scoreboard.delay_summary()}")
-        self.log.info(f"[{self.seed}] high water: tail {tail_high} (checked against {SLOTS}), "
-                      f"head {head_high} (checked against {head_bound})")
+        self.log.info(f"[{self.seed}] high water: tail {tail_high} (bound {tail_bound}), "
+                      f"head {head_high} (bound {head_bound})")
         self.log.info(f"[{self.seed}] memory: {self.shim.summary()}")
         for line in report:
             self.log.info(f"[{self.seed}] counters: {line}")

@@ -256,9 +256,9 @@ class DramShim:
                  log=None, dram_base=0, page_limit=PAGE_COUNT):
         import cocotb
         from cocotbext.axi import AxiBus
-        from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource,
-                                                AxiBTransaction, AxiRSource, AxiRTransaction,
-                                                AxiWSink)
+        from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBMonitor, AxiBSource,
+                                                AxiBTransaction, AxiRMonitor, AxiRSource,
+                                                AxiRTransaction, AxiWSink)
         from cocotbext.axi.memory import Memory
 
         self.dut = dut
@@ -281,6 +281,11 @@ class DramShim:
         response_reset = None if self.config.replay_after_reset else reset
         self.r_source = AxiRSource(bus.read.r, clock, response_reset, reset_active_level=False)
         self.b_source = AxiBSource(bus.write.b, clock, response_reset, reset_active_level=False)
+        self.monitors = ()
+        if self.config.replay_after_reset:
+            # Count the responses that land in the quiet window after reset
+            self.monitors = (("late_beats", AxiRMonitor(bus.read.r, clock)),
+                             ("late_b", AxiBMonitor(bus.write.b, clock)))
         if self.config.stall != "none":
             self.aw_sink.set_pause_generator(iter(StallPattern(self.config.stall, rng)))
             self.w_sink.set_pause_generator(iter(StallPattern(self.config.stall, rng)))
@@ -481,7 +486,9 @@ class DramShim:
             if self.in_reset:
                 self.leave_reset(now)
             self.step(now)
+            release = self.checker.reset_release
             if (not self.reads and not self.responses and not self.write_addresses
+                    and (not self.monitors or release is None or now - release > 2 * RESET_QUIET_CYCLES)
                     and not self.write_beats and self.ar_sink.empty() and self.aw_sink.empty()
                     and self.w_sink.empty() and not self.config.unknown_id_at):
                 await First(self.ar_sink.active_event.wait(), self.aw_sink.active_event.wait(),
@@ -491,6 +498,12 @@ class DramShim:
                     self.step(self.cycle())
 
     def step(self, now, respond=True):
+        for key, monitor in self.monitors:
+            while not monitor.empty():
+                monitor.recv_nowait()
+                release = self.checker.reset_release
+                if release is not None and now - release < RESET_QUIET_CYCLES:
+                    self.counts[key] += 1
         while not self.ar_sink.empty():
             self.on_read(now, self.ar_sink.recv_nowait())
         while not self.aw_sink.empty():
@@ -563,16 +576,11 @@ class DramShim:
                     index = burst.sent
                     burst.sent += 1
                     self.send_beat(burst, index)
-                    self.counts["late_beats"] += 1
-                self.counts["late_bursts"] += 1
             for _ in self.responses:
                 self.b_source.send_nowait(self.BTransaction(bid=0, bresp=RESP_OKAY))
-                self.counts["late_b"] += 1
-            late = {k: self.counts[k] for k in ("late_beats", "late_bursts", "late_b")}
         else:
             self.r_source.clear()
             self.b_source.clear()
-            late = None
         self.reads.clear()
         self.responses.clear()
         self.write_addresses.clear()
@@ -580,8 +588,6 @@ class DramShim:
         self.write_burst = []
         self.writes_outstanding = 0
         self.new_counts()
-        if late:
-            self.counts.update(late)
 
     def leave_reset(self, now):
         # The reset is released just after the edge seen here, so the first cycle out of reset is the next one

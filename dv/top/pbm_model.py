@@ -55,6 +55,7 @@ class Mode:
     blocks_per_page: int
     delay_entries: int
     head_bound: int
+    tail_bound: int
 
     @property
     def cell_delay(self):
@@ -66,9 +67,9 @@ class Mode:
 
 
 MODES = (
-    Mode(0, 512, 8, 64, 3800, 3800),
-    Mode(1, 256, 16, 32, 4064, 4064),
-    Mode(2, 64, 4, 128, 132, SLOTS),
+    Mode(0, 512, 8, 64, 3800, 3800, 3714),
+    Mode(1, 256, 16, 32, 4064, 4064, 4002),
+    Mode(2, 64, 4, 128, 132, 1717, 3186),
 )
 
 

@@ -172,6 +172,10 @@ async def backpressure_mode2(dut):
     await backpressure(dut, "backpressure-mode2", 2, "juniper")
 
 
+REG_ID = 0x000
+ID_VALUE = 0x5042_4D01
+
+
 async def reset_in_traffic(dut, name, mode, shim=None):
     env = PbmEnv(dut, seed_name(name, "kauri"), mode=0, shim=shim)
     await env.start()
@@ -181,21 +185,23 @@ async def reset_in_traffic(dut, name, mode, shim=None):
     env.traffic = before
     before.start = env.cycle
     await env.wait_cycles(10_000)
-    first, flags, value, waits = await env.reset_with_access()
+    # Read MODE after a run in another mode, otherwise the identifier
+    register, want = (REG_MODE, 0) if mode else (REG_ID, ID_VALUE)
+    first, flags, value, waits = await env.reset_with_access(register=register)
     env.log.info(f"[{env.seed}] reset released, first cycle {first}: flags 0x{flags or 0:02x}, "
-                 f"MODE read {value} after {waits} wait cycles")
+                 f"register 0x{register:03x} read {value} after {waits} wait cycles")
     if flags is None or flags & 0x36 != 0x36:
         env.problem(first, None, "s_axis_tready, deq_ready, RREADY and BREADY high in the first "
                     "cycle after reset", f"flags 0x{flags or 0:02x} (bit 1 TREADY, 2 deq_ready, "
                     "4 RREADY, 5 BREADY)")
-    if value != 0 or waits > 0:
-        env.problem(first, None, "MODE reads its reset value 0 with no wait state",
-                    f"value {value}, {waits} wait cycles")
+    if value != want or waits > 0:
+        env.problem(first, None, f"register 0x{register:03x} reads its reset value 0x{want:x} "
+                    "with no wait state", f"value {value}, {waits} wait cycles")
     after = Phases(Uniform(MODES[0].queues, env.rng), 2_000, 10_000)
     await env.run(after, until=lambda: after.arrivals_done(env.cycle), timeout=20_000)
     env.traffic = after
     await env.drain()
-    await env.check_end(skip=("LATE_RESPONSES",))
+    await env.check_end()
     return env
 
 
