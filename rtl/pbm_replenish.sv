@@ -1,5 +1,7 @@
 // Replenishment scheduler
 
+`include "pbm_assert.svh"
+
 module pbm_replenish
   import pbm_pkg::*;
 (
@@ -29,5 +31,416 @@ module pbm_replenish
 
     output logic idle_o
 );
+
+  // Participants are the queues and the phantom, which always sits above the
+  // largest queue number so that every mode shares one tree.
+  localparam int unsigned PARTICIPANTS = MAX_QUEUES + 1;
+  localparam participant_t PHANTOM = participant_t'(MAX_QUEUES);
+
+  // Low-latency mode decides among the queues of one subtree
+  localparam int unsigned SUBTREE_LEVELS = 6;
+  localparam int unsigned SUBTREE_QUEUES = (MAX_QUEUES < (1 << SUBTREE_LEVELS)) ?
+      MAX_QUEUES : (1 << SUBTREE_LEVELS);
+  localparam int unsigned SUBTREE_INDEX_BITS = (SUBTREE_QUEUES > 1) ? $clog2(SUBTREE_QUEUES) : 1;
+
+  // A - C lies between -(b-1) and the requests in the line plus one block
+  localparam int unsigned DEFICIT_BITS = DL_BITS + 2;
+  localparam int unsigned KEY_BITS = DEFICIT_BITS;
+  localparam int unsigned LIST_KEY_BITS = DL_BITS + 1;
+  localparam int unsigned AVAILABLE_BITS = QUEUE_COUNT_BITS + 1;
+  localparam int unsigned TREE_STAGES = ($clog2(PARTICIPANTS) + 1) / 2;
+  localparam int unsigned SUBTREE_STAGES = (SUBTREE_LEVELS + 1) / 2;
+  localparam int unsigned QUIET_BITS = $clog2(TREE_STAGES + 1);
+
+  typedef logic signed [DEFICIT_BITS-1:0] deficit_t;
+  typedef logic signed [AVAILABLE_BITS-1:0] available_t;
+  typedef logic [KEY_BITS-1:0] tree_key_t;
+  typedef logic [LIST_KEY_BITS-1:0] list_key_t;
+  typedef logic [QUIET_BITS-1:0] quiet_count_t;
+
+  // Configuration
+  logic ecqf;
+  block_cells_t block;
+  block_cells_t block_mask;
+  deficit_t block_deficit;
+  available_t block_available;
+
+  assign ecqf = cfg_i.mode_cfg.policy == POLICY_ECQF;
+  assign block = cfg_i.mode_cfg.block_cells;
+  assign block_mask = block - 1'b1;
+  assign block_deficit = deficit_t'(block);
+  assign block_available = available_t'(block);
+
+  // Flush mask
+  logic detach;
+  logic [PARTICIPANTS-1:0] flushing;
+
+  assign detach = flush_detach_i && flush_i.active;
+
+  always_comb begin
+    flushing = '0;
+    flushing[participant_t'(flush_i.queue)] = flush_i.active;
+  end
+
+  // Request events
+  // In low-latency mode the phantom has no part, and no leader lists are kept.
+  logic event_phantom;
+  participant_t event_participant;
+  logic event_counted;
+  logic lap_q;
+  logic event_lap;
+
+  assign event_phantom = request_i.queue == participant_t'(cfg_i.mode_cfg.num_queues);
+  assign event_participant = event_phantom ? PHANTOM : request_i.queue;
+  assign event_counted = request_valid_i && (ecqf || !event_phantom) && !clear_i;
+
+  // Track laps of the slot count
+  assign event_lap = lap_q ^ (request_i.slot == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lap_q <= 1'b0;
+    end else if (clear_i) begin
+      lap_q <= 1'b0;
+    end else if (request_valid_i) begin
+      lap_q <= event_lap;
+    end
+  end
+
+  // Decision result
+  logic decision_valid;
+  logic decision_found;
+  participant_t decision_participant;
+  logic decision_masked;
+  logic apply;
+  participant_t apply_participant;
+
+  // Deficits
+  // The event and the grant each have their own update path. When both hit
+  // one participant in a cycle, the event path writes the combined result.
+  // A leader is the request that finds A - C at a non-negative multiple of b.
+  // Taking b off first would not change that, so the order within the cycle
+  // does not matter.
+  deficit_t deficit_q[PARTICIPANTS];
+  deficit_t event_deficit;
+  deficit_t event_result;
+  deficit_t apply_result;
+  logic event_meets_apply;
+  logic event_leader;
+
+  assign event_deficit = deficit_q[event_participant];
+  assign event_meets_apply = apply && (apply_participant == event_participant);
+  assign event_result = event_deficit + 1'b1 - (event_meets_apply ? block_deficit : '0);
+  assign apply_result = deficit_q[apply_participant] - block_deficit;
+  assign event_leader = ecqf && !event_deficit[DEFICIT_BITS-1] &&
+      ((event_deficit[BLOCK_CELL_BITS-1:0] & block_mask) == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < PARTICIPANTS; index++) begin
+        deficit_q[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < PARTICIPANTS; index++) begin
+        if (clear_i || (detach && (participant_t'(index) == participant_t'(flush_i.queue)))) begin
+          deficit_q[index] <= '0;
+        end else if (event_counted && (event_participant == participant_t'(index))) begin
+          deficit_q[index] <= event_result;
+        end else if (apply && (apply_participant == participant_t'(index))) begin
+          deficit_q[index] <= apply_result;
+        end
+      end
+    end
+  end
+
+  for (genvar queue_index = 0; queue_index < MAX_QUEUES; queue_index++) begin : g_uncovered
+    assign uncovered_o[queue_index] = !deficit_q[queue_index][DEFICIT_BITS-1] &&
+        (deficit_q[queue_index] != '0);
+  end
+
+  // Cells not yet granted
+  // Only low-latency mode needs them, for the queues of its subtree.
+  available_t available_q[SUBTREE_QUEUES];
+  participant_t commit_participant;
+  logic commit_counted;
+  logic commit_meets_apply;
+  available_t commit_result;
+  available_t grant_available_result;
+
+  assign commit_counted = commit_valid_i && !ecqf && !clear_i &&
+      ({1'b0, commit_i.queue} < (QUEUE_BITS + 1)'(SUBTREE_QUEUES));
+  assign commit_participant = participant_t'(commit_i.queue);
+  assign commit_meets_apply = apply && (apply_participant == commit_participant);
+  assign commit_result = available_q[commit_i.queue[SUBTREE_INDEX_BITS-1:0]] + 1'b1 -
+      (commit_meets_apply ? block_available : '0);
+  assign grant_available_result = available_q[apply_participant[SUBTREE_INDEX_BITS-1:0]] -
+      block_available;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < SUBTREE_QUEUES; index++) begin
+        available_q[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < SUBTREE_QUEUES; index++) begin
+        if (clear_i || (detach && (participant_t'(index) == participant_t'(flush_i.queue)))) begin
+          available_q[index] <= '0;
+        end else if (commit_counted && (participant_t'(index) == commit_participant)) begin
+          available_q[index] <= commit_result;
+        end else if (apply && !ecqf && (apply_participant == participant_t'(index))) begin
+          available_q[index] <= grant_available_result;
+        end
+      end
+    end
+  end
+
+  // Leader lists
+  logic [PARTICIPANTS-1:0] key_valid;
+  list_key_t key[PARTICIPANTS];
+  logic lists_busy;
+  logic drop_valid;
+
+  assign drop_valid = detach && !clear_i;
+
+  pbm_leader_lists #(
+      .PARTICIPANTS(PARTICIPANTS)
+  ) u_lists (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear_i),
+      .append_valid_i      (event_counted && event_leader),
+      .append_participant_i(event_participant),
+      .append_key_i        ({event_lap, request_i.slot}),
+      .pop_valid_i         (apply && ecqf),
+      .pop_participant_i   (apply_participant),
+      .drop_valid_i        (drop_valid),
+      .drop_participant_i  (participant_t'(flush_i.queue)),
+      .key_valid_o         (key_valid),
+      .key_o               (key),
+      .busy_o              (lists_busy)
+  );
+
+  // Tournament leaves
+  // Lookahead keys rank the oldest first leader highest: a leader from the
+  // previous lap of the slot count beats any from the current lap, and a
+  // lower slot beats a higher one. Low-latency keys rank the largest A - C
+  // highest. Adding the head target, which every queue shares, would not
+  // change the order, so it is left out.
+  logic [PARTICIPANTS-1:0] leaf_valid;
+  tree_key_t leaf_key[PARTICIPANTS];
+
+  for (genvar index = 0; index < PARTICIPANTS; index++) begin : g_leaf
+    tree_key_t age_key;
+    logic age_valid;
+
+    assign age_key   = {1'b0, key[index][DL_BITS] ^ lap_q, ~key[index][DL_BITS-1:0]};
+    assign age_valid = key_valid[index] && !flushing[index];
+
+    if (index < SUBTREE_QUEUES) begin : g_dual
+      tree_key_t deficit_key;
+      logic deficit_valid;
+
+      assign deficit_key = {~deficit_q[index][DEFICIT_BITS-1], deficit_q[index][DEFICIT_BITS-2:0]};
+      assign deficit_valid = !available_q[index][AVAILABLE_BITS-1] &&
+          (available_q[index] != '0) && head_short_i[index] && !flushing[index];
+      assign leaf_valid[index] = ecqf ? age_valid : deficit_valid;
+      assign leaf_key[index] = ecqf ? age_key : deficit_key;
+    end else begin : g_lookahead
+      assign leaf_valid[index] = ecqf && age_valid;
+      assign leaf_key[index]   = age_key;
+    end
+  end
+
+  // Decision timer
+  // Lookahead modes decide once every b request events, over all events up
+  // to the b-th. Low-latency mode decides at most once every b cycles while
+  // a queue is eligible and a read ID is free. A decision is launched only
+  // after the previous grant has been applied to the keys.
+  block_cells_t event_phase_q;
+  logic due_q;
+  block_cells_t countdown_q;
+  logic any_eligible;
+  logic tree_busy;
+  logic busy;
+  logic period_end;
+  logic launch;
+  participant_t first_q;
+
+  assign any_eligible = |leaf_valid;
+  assign busy = tree_busy || lists_busy;
+  assign period_end = event_counted && ecqf && (event_phase_q == block_mask);
+  assign launch = !busy && any_eligible &&
+      (ecqf ? due_q : ((countdown_q == '0) && read_id_available_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_phase_q <= '0;
+      due_q <= 1'b0;
+      countdown_q <= '0;
+    end else if (clear_i) begin
+      event_phase_q <= '0;
+      due_q <= 1'b0;
+      countdown_q <= '0;
+    end else begin
+      if (event_counted && ecqf) begin
+        event_phase_q <= period_end ? '0 : event_phase_q + 1'b1;
+      end
+      if (period_end) begin
+        due_q <= 1'b1;
+      end else if (due_q && !busy) begin
+        due_q <= 1'b0;
+      end
+      if (launch && !ecqf) begin
+        countdown_q <= block_mask;
+      end else if (countdown_q != '0) begin
+        countdown_q <= countdown_q - 1'b1;
+      end
+    end
+  end
+
+  // Tournament
+  logic tap_valid;
+  logic tap_found;
+  participant_t tap_index;
+  logic root_valid;
+  logic root_found;
+  participant_t root_index;
+
+  pbm_tournament #(
+      .LEAVES          (PARTICIPANTS),
+      .KEY_BITS        (KEY_BITS),
+      .LEVELS_PER_STAGE(2),
+      .TAP_LEVELS      (SUBTREE_LEVELS)
+  ) u_tournament (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .launch_i     (launch),
+      .launch_full_i(ecqf),
+      .leaf_valid_i (leaf_valid),
+      .leaf_key_i   (leaf_key),
+      .first_i      (first_q),
+      .busy_o       (tree_busy),
+      .tap_valid_o  (tap_valid),
+      .tap_found_o  (tap_found),
+      .tap_index_o  (tap_index),
+      .root_valid_o (root_valid),
+      .root_found_o (root_found),
+      .root_index_o (root_index)
+  );
+
+  // Apply the decision
+  // A queue whose flush started after the launch is dropped here, and the
+  // decision is lost rather than granted.
+  assign decision_valid = ecqf ? root_valid : tap_valid;
+  assign decision_found = ecqf ? root_found : tap_found;
+  assign decision_participant = ecqf ? root_index : tap_index;
+  assign decision_masked = flushing[decision_participant];
+  assign apply = decision_valid && decision_found && !decision_masked && !clear_i;
+  assign apply_participant = decision_participant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+    end else if (clear_i) begin
+      first_q <= '0;
+    end else if (apply) begin
+      first_q <= apply_participant + 1'b1;
+    end
+  end
+
+  assign grant_valid_o = apply && (apply_participant != PHANTOM);
+  assign grant_queue_o = queue_t'(apply_participant);
+
+  // Flush quiet
+  // The leaves drop the flushing queue at once, so every launch from then on
+  // excludes it. The flush is quiet once the oldest launch in flight has
+  // left the tree.
+  quiet_count_t quiet_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_count_q <= '0;
+    end else if (!flush_i.active || clear_i) begin
+      quiet_count_q <= '0;
+    end else if (quiet_count_q != quiet_count_t'(TREE_STAGES)) begin
+      quiet_count_q <= quiet_count_q + 1'b1;
+    end
+  end
+
+  assign flush_quiet_o = flush_i.active && (quiet_count_q == quiet_count_t'(TREE_STAGES));
+
+  assign idle_o = !busy && !due_q;
+
+  // Unused inputs
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i, commit_i.slot, head_short_i};
+
+  // Assertions
+`ifndef SYNTHESIS
+  dl_slot_t newest_slot_q;
+  logic newest_seen_q;
+  int unsigned grant_gap_q;
+  policy_e cleared_policy_q;
+  logic lists_checked;
+
+  // Check the lists only under the policy of the last clear, because a mode
+  // change clears them after the new policy shows on cfg_i
+  assign lists_checked = ecqf && (cleared_policy_q == POLICY_ECQF) && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newest_seen_q <= 1'b0;
+      grant_gap_q <= '1;
+      cleared_policy_q <= POLICY_ECQF;
+    end else begin
+      if (clear_i) begin
+        cleared_policy_q <= cfg_i.mode_cfg.policy;
+      end
+      if (clear_i) begin
+        newest_seen_q <= 1'b0;
+      end else if (request_valid_i) begin
+        newest_seen_q <= 1'b1;
+        newest_slot_q <= request_i.slot;
+      end
+      if (grant_valid_o) begin
+        grant_gap_q <= 1;
+      end else if (grant_gap_q != '1) begin
+        grant_gap_q <= grant_gap_q + 1;
+      end
+    end
+  end
+
+  `PBM_ASSERT_KNOWN(request_valid_known_a, request_valid_i)
+  `PBM_ASSERT_KNOWN(commit_valid_known_a, commit_valid_i)
+  `PBM_ASSERT_KNOWN(grant_valid_known_a, grant_valid_o)
+  `PBM_ASSERT(block_power_a, ((block & block_mask) == '0) && (block != '0))
+  `PBM_ASSERT(participant_range_a,
+              request_valid_i |-> (request_i.queue <= participant_t'(cfg_i.mode_cfg.num_queues)))
+  `PBM_ASSERT(
+      slot_sequence_a,
+      request_valid_i && newest_seen_q && !clear_i |-> (request_i.slot == newest_slot_q + 1'b1))
+  `PBM_ASSERT(subtree_fits_a, !ecqf |-> (cfg_i.mode_cfg.num_queues <= 10'(SUBTREE_QUEUES)))
+  `PBM_ASSERT(lookahead_loop_fits_a, ecqf |-> (block >= block_cells_t'(TREE_STAGES + 2)))
+  `PBM_ASSERT(low_latency_loop_fits_a, !ecqf |-> (block >= block_cells_t'(SUBTREE_STAGES + 1)))
+  `PBM_ASSERT_NEVER(decision_lost_a, period_end && due_q)
+  `PBM_ASSERT_NEVER(deficit_overflow_a,
+                    event_counted && (event_deficit == {1'b0, {(DEFICIT_BITS - 1) {1'b1}}}))
+  `PBM_ASSERT_NEVER(grant_flushing_a, grant_valid_o && flushing[participant_t'(grant_queue_o)])
+  `PBM_ASSERT(grant_spacing_a, grant_valid_o |-> (grant_gap_q >= int'(block)))
+  `PBM_ASSERT(apply_eligible_a, apply && ecqf |-> key_valid[apply_participant])
+  `PBM_ASSERT_NEVER(event_at_detach_a,
+                    detach && event_counted && (event_participant == participant_t'(flush_i.queue)))
+
+  // Every participant with uncovered requests has a first leader, and every
+  // first leader lies within one lap of the newest slot.
+  for (genvar index = 0; index < PARTICIPANTS; index++) begin : g_invariants
+    `PBM_ASSERT(key_matches_deficit_a,
+                lists_checked |-> (key_valid[index] == (deficit_q[index] > 0)))
+    `PBM_ASSERT(key_within_lap_a,
+                lists_checked && key_valid[index] |->
+                (({lap_q, newest_slot_q} - key[index]) < list_key_t'(DELAY_SLOTS)))
+  end
+`endif
 
 endmodule
