@@ -10,6 +10,7 @@ import hashlib
 import json
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -23,7 +24,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 BUILD_ROOT = ROOT / "build" / "tests"
-MAX_BUILDS = 4
+MAX_BUILDS = 2
 BUILD_TIMEOUT = 1800
 TAIL_LINES = 15
 
@@ -657,6 +658,11 @@ def main() -> int:
     jobs = max(1, args.j)
     cores = os.cpu_count() or 1
     builds = Builds(build_jobs=max(1, cores // MAX_BUILDS), build_timeout=args.build_timeout)
+
+    # Reuse compiled objects across builds that differ in a few modules
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     runs = [(test, seed) for test in tests for seed in test.seeds]
     say(f"running {len(runs)} runs of {len(tests)} tests, {jobs} at once")
 

@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import os
 import re
 import shutil
 import subprocess
@@ -41,7 +42,8 @@ def apply(row, tree):
 def run_test(row, tree, pattern=None):
     pattern = pattern or f"^{re.escape(row['test'])}$"
     command = [sys.executable, "dv/run_tests.py", "--filter", pattern, "-j", "4"]
-    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    env = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"))
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True, env=env)
     (tree / "mutant.log").write_text(result.stdout + result.stderr)
     ends = re.findall(r"^end\s+(.*?)\s+(PASS|XPASS|XFAIL|FAIL|TIMEOUT|CRASH|BUILD|CONFIG)\s+[0-9.]+s",
                       result.stdout, re.MULTILINE)
