@@ -33,15 +33,15 @@ drawn=$(mktemp)
   grep -P '^data\t' "$candidates" | shuf -n "$data" --random-source=<(random_source) || true
 } > "$drawn"
 
-[ -f "$table" ] || printf 'id\tunit\tclass\tfile\toperator\told\tnew\ttest\twaiver\n' > "$table"
+[ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\twaiver\n' > "$table"
 next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
 
 # Pick one operator per line and append the row
 while IFS=$'\t' read -r class file line_number ops; do
   op=$(tr ',' '\n' <<< "$ops" | shuf -n 1 --random-source=<(random_source))
   python3 dv/mutants/candidates.py --apply "$operators" "$file" "$line_number" "$op" \
-    | awk -v id="$(printf 'M%02d' "$next")" -v unit="$unit" -v class="$class" -v file="$file" -v op="$op" \
-        -F'\t' '{ printf "%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\t\n", id, unit, class, file, op, $1, $2 }' >> "$table"
+    | awk -v id="$(printf 'M%02d' "$next")" -v unit="$unit" -v class="$class" -v file="$file" -v line="$line_number" -v op="$op" \
+        -F'\t' '{ printf "%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\t\n", id, unit, class, file, line, op, $1, $2 }' >> "$table"
   echo "draw: M$(printf '%02d' "$next") $file:$line_number $class $op"
   next=$(( next + 1 ))
 done < "$drawn"

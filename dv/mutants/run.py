@@ -32,9 +32,11 @@ def apply(row, tree):
     path = tree / row["file"]
     lines = path.read_text().split("\n")
     matches = [index for index, line in enumerate(lines) if line == row["old"]]
-    if len(matches) != 1:
-        return f"old text found {len(matches)} times"
-    lines[matches[0]] = row["new"]
+    if not matches:
+        return "old text not found"
+    # Take the copy nearest the line it was drawn from
+    drawn = int(row["line"]) - 1
+    lines[min(matches, key=lambda index: abs(index - drawn))] = row["new"]
     path.write_text("\n".join(lines))
     return None
 
