@@ -6,12 +6,12 @@ import time
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import Lock, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from pbm_memory import DramShim, ShimConfig
 from pbm_model import MODES, PAGE_COUNT, PbmModel
-from pbm_scoreboard import Scoreboard
+from pbm_scoreboard import Failure, Scoreboard
 from pbm_traffic import Availability
 
 CLOCK_PERIOD_PS = 2500
@@ -111,6 +111,9 @@ class PbmEnv:
         self.resets = 0
         self.watch_cycle = None
         self.first_flags = None
+        self.flush_at = None
+        self.first_loss = {}
+        self.watch_resets = 0
 
     # Bring-up
     async def start(self, reset_cycles=8):
@@ -125,6 +128,7 @@ class PbmEnv:
         dut.m_axis_tready.value = 1
         Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+        self.apb_lock = Lock()
         self.apb.log.setLevel("WARNING")
         self.shim = DramShim(dut, dut.clk, dut.rst_n, self.model.mode, self.rng, CLOCK_PERIOD_PS,
                              config=self.shim_config, serial_of=self.serial_of, log=self.log)
@@ -135,6 +139,7 @@ class PbmEnv:
         self.started = time.time()
         self.sim_started = self.cycle
         cocotb.start_soon(self._port_loop())
+        cocotb.start_soon(self._watch_drops())
         await RisingEdge(dut.clk)
 
     def sim_cycle(self):
@@ -146,6 +151,10 @@ class PbmEnv:
 
         Return the first cycle out of reset.
         """
+        async with self.apb_lock:
+            return await self._reset(cycles)
+
+    async def _reset(self, cycles):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
@@ -159,6 +168,10 @@ class PbmEnv:
 
         Return (first cycle, flags seen in it, APB read value, APB wait cycles).
         """
+        async with self.apb_lock:
+            return await self._reset_with_access(cycles, register)
+
+    async def _reset_with_access(self, cycles, register):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
@@ -189,6 +202,36 @@ class PbmEnv:
         dut.apb_psel.value = 0
         dut.apb_penable.value = 0
         return first, self.first_flags, value, waits
+
+    async def apb_write_now(self, address, value):
+        """Write a register by hand; return the cycle of the access phase that completes it."""
+        async with self.apb_lock:
+            return await self._apb_write_now(address, value)
+
+    async def _apb_write_now(self, address, value):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 1
+        dut.apb_paddr.value = address
+        dut.apb_pwdata.value = value
+        dut.apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.apb_pready.value):
+                break
+        done = self.sim_cycle()
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        return done
+
+    def arm_flush(self, queue, cycle):
+        """Apply a flush start to the model at the start of the given cycle."""
+        self.flush_at = (queue, cycle)
 
     def force_access(self):
         """Offer a cell and a request now if the traffic has none pending."""
@@ -260,6 +303,10 @@ class PbmEnv:
                     self.on_reset()
             else:
                 self.in_reset = False
+                if self.flush_at is not None and cycle == self.flush_at[1]:
+                    self.model.start_flush(self.flush_at[0], cycle)
+                    self.available.forget(self.flush_at[0])
+                    self.flush_at = None
                 if cycle == self.watch_cycle:
                     self.first_flags = flags
                 if flags & RESPONSE_READY != RESPONSE_READY:
@@ -407,11 +454,35 @@ class PbmEnv:
 
     # Registers
     async def read_register(self, address):
-        value = await self.apb.read(address)
+        async with self.apb_lock:
+            value = await self.apb.read(address)
         return int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value)
 
     async def write_register(self, address, value):
-        await self.apb.write(address, value)
+        async with self.apb_lock:
+            await self.apb.write(address, value)
+
+    async def _watch_drops(self, period=2000):
+        """Poll the loss counters so that a failure report can say when losses began."""
+        names = ("DROP_TAIL_OVERFLOW", "DROP_BUFFER_FULL", "HEAD_MISSES")
+        last = dict.fromkeys(names, 0)
+        previous = self.cycle
+        while True:
+            await self.wait_cycles(period)
+            if self.in_reset or self.resets != self.watch_resets:
+                self.watch_resets = self.resets
+                last = dict.fromkeys(names, 0)
+                previous = self.cycle
+                continue
+            for name in names:
+                value = await self.read_register(COUNTER_ADDRESS[name])
+                if value > last[name]:
+                    if name not in self.first_loss:
+                        self.first_loss[name] = (previous, self.cycle)
+                        self.log.warning(f"[{self.seed}] {name} rose to {value} between cycles "
+                                         f"{previous} and {self.cycle}")
+                    last[name] = value
+            previous = self.cycle
 
     async def wait_idle(self, timeout=20000):
         limit = self.cycle + timeout
@@ -523,6 +594,12 @@ class PbmEnv:
                     self.problem(self.cycle, queue, "QUEUE_OCCUPANCY 0 after draining", f"{value}")
         for cycle, text in self.shim.violations:
             self.scoreboard.fail("memory contract", cycle, None, "manager keeps the contract", text)
+        for name, (begin, end) in self.first_loss.items():
+            # Put the first loss ahead of the output mismatches that follow from it
+            self.scoreboard.failure_count += 1
+            self.scoreboard.failures.insert(0, Failure(
+                "first loss", end, None, f"{name} 0 (checked every 2,000 cycles)",
+                f"first rise between cycles {begin} and {end}"))
         if self.response_ready_low:
             self.scoreboard.fail("RREADY/BREADY low", self.first_response_ready_low, None,
                                  "RREADY and BREADY high outside reset",

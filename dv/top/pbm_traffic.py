@@ -77,6 +77,15 @@ class Availability:
             self.count[queue] += 1
             self.ready.add(queue)
 
+    def forget(self, queue):
+        """Drop every cell of a flushed queue, visible or not."""
+        self.backlog -= self.count[queue]
+        self.count[queue] = 0
+        self.ready.discard(queue)
+        kept = deque(item for item in self.incoming if item[1] != queue)
+        self.backlog -= len(self.incoming) - len(kept)
+        self.incoming = kept
+
     def claim(self, queue):
         self.count[queue] -= 1
         self.backlog -= 1
@@ -285,3 +294,46 @@ class Scripted:
 
     def arrivals_done(self, cycle):
         return cycle - self.start >= self.end
+
+
+class FlushWindow:
+    """Keeps one queue out of the traffic around its flush.
+
+    Once the flush starts, a cell and a request for the queue are offered
+    every tenth cycle for a while; both must be refused. The queue rejoins
+    the traffic once the flush has ended.
+    """
+
+    def __init__(self, phases, queue, probes=100):
+        self.phases = phases
+        self.queue = queue
+        self.probes = probes
+        self.excluded = False
+        self.flush_cycle = None
+
+    @property
+    def start(self):
+        return self.phases.start
+
+    @start.setter
+    def start(self, value):
+        self.phases.start = value
+
+    def probing(self, cycle):
+        return (self.flush_cycle is not None and 5 <= cycle - self.flush_cycle < self.probes
+                and (cycle - self.flush_cycle) % 10 == 0)
+
+    def arrival(self, cycle):
+        if self.probing(cycle):
+            return self.queue
+        queue = self.phases.arrival(cycle)
+        return None if self.excluded and queue == self.queue else queue
+
+    def departure(self, cycle, available):
+        if self.probing(cycle):
+            return self.queue
+        queue = self.phases.departure(cycle, available)
+        return None if self.excluded and queue == self.queue else queue
+
+    def arrivals_done(self, cycle):
+        return self.phases.arrivals_done(cycle)

@@ -46,3 +46,43 @@ async def dr8_short_read_burst(dut):
 async def dr8_unknown_read_id(dut):
     """DR-8: read beats with an ID that is not outstanding are ignored and counted."""
     await faulty_memory(dut, "dr8-unknown-id", ShimConfig(unknown_id_at=(9_000, 9_500, 12_000)))
+
+
+@cocotb.test()
+async def flush_with_reads_in_flight(dut):
+    """Flush a deep queue under traffic: its pending requests leave as placeholders, others stay intact."""
+    from pbm_env import REG_FLUSH, PbmEnv
+    from pbm_model import MODES
+    from pbm_traffic import FlushWindow, Phases
+
+    env = PbmEnv(dut, seed_name("flush-reads-in-flight", "maple"), mode=0)
+    await env.start()
+    queue = 77
+    phases = Phases(Uniform(MODES[0].queues, env.rng), 6_000, 24_000)
+    traffic = FlushWindow(phases, queue)
+    env.traffic = traffic
+    traffic.start = env.cycle
+    await env.wait_cycles(14_000)
+    traffic.excluded = True
+    write_cycle = await env.apb_write_now(REG_FLUSH, (1 << 31) | queue)
+    env.arm_flush(queue, write_cycle + 1)
+    traffic.flush_cycle = write_cycle + 1
+    pending = sum(1 for entry in env.model.in_line if entry.queue == queue)
+    while await env.read_register(REG_FLUSH) >> 31:
+        await env.wait_cycles(16)
+    ended = env.cycle
+    env.flushes += 1
+    await env.wait_cycles(16)
+    env.model.end_flush(queue)
+    traffic.excluded = False
+    env.log.info(f"[{env.seed}] flush of queue {queue} written in cycle {write_cycle}, seen ended by "
+                 f"cycle {ended}; {pending} requests of the queue were in the delay line")
+    while not traffic.arrivals_done(env.cycle):
+        await env.wait_cycles(100)
+    await env.drain()
+    counts = env.model.counts
+    env.log.info(f"[{env.seed}] placeholders {counts['flushed_in_line']}, drops {counts['drop_flushing']}, "
+                 f"refused {counts['refused_flushed']}")
+    await env.check_end(skip=("REFUSED_FLUSHED",))
+    if counts["flushed_in_line"] == 0:
+        raise TestFailure(f"[{env.seed}] no request of the flushed queue was in the delay line")
