@@ -1,0 +1,257 @@
+// Ordered head append buffer
+
+`include "pbm_assert.svh"
+
+module pbm_append_buffer
+  import pbm_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 64,
+    parameter int unsigned RESERVE = 16,
+    localparam int unsigned INDEX_BITS = $clog2(ENTRIES),
+    localparam type index_t = logic [INDEX_BITS-1:0],
+    localparam type count_t = logic [INDEX_BITS:0]
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input  logic         alloc_valid_i,
+    input  append_kind_e alloc_kind_i,
+    input  queue_t       alloc_queue_i,
+    input  count_t       alloc_cells_i,
+    input  logic         alloc_grantless_i,
+    output index_t       alloc_base_o,
+    output count_t       free_o,
+    output count_t       spare_o,
+
+    input logic       cell_valid_i,
+    input index_t     cell_index_i,
+    input tag_t       cell_tag_i,
+    input cell_data_t cell_data_i,
+
+    input logic        block_valid_i,
+    input index_t      block_index_i,
+    input page_t       block_page_i,
+    input page_block_t block_block_i,
+    input logic        block_poison_i,
+
+    output logic         append_valid_o,
+    input  logic         append_ready_i,
+    output head_append_t append_o,
+    output index_t       append_index_o,
+
+    output logic   grantless_done_valid_o,
+    output queue_t grantless_done_queue_o,
+
+    input  queue_t match_queue_i,
+    output logic   match_o,
+    output logic   empty_o
+);
+
+  localparam int unsigned WORD_BITS = TAG_BITS + CELL_BITS;
+
+  // Entry state
+  logic [ENTRIES-1:0] used_q;
+  logic [ENTRIES-1:0] filled_q;
+  logic [ENTRIES-1:0] block_kind_q;
+  logic [ENTRIES-1:0] grantless_q;
+  queue_t queue_q[ENTRIES];
+  page_t page_q[ENTRIES];
+  page_block_t block_q[ENTRIES];
+  logic [ENTRIES-1:0] poison_q;
+  logic [ENTRIES-1:0] in_range;
+  index_t alloc_last;
+  count_t spare_d;
+  index_t offset[ENTRIES];
+  logic [ENTRIES-1:0] queue_match;
+
+  // Ring and output register
+  index_t tail_q;
+  index_t head_q;
+  count_t count_d;
+  count_t count_q;
+  count_t free_q;
+  count_t spare_q;
+  logic out_valid_q;
+  index_t out_index_q;
+  logic out_block_q;
+  logic out_grantless_q;
+  queue_t out_queue_q;
+  page_t out_page_q;
+  page_block_t out_block_index_q;
+  logic out_poison_q;
+  logic fire;
+  logic load;
+  logic [WORD_BITS-1:0] read_word;
+
+  // Mark the entries of a new allocation
+  assign alloc_last = tail_q + index_t'(alloc_cells_i - 1'b1);
+
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      offset[i]   = index_t'(i) - tail_q;
+      in_range[i] = {1'b0, offset[i]} < alloc_cells_i;
+    end
+  end
+
+  // Free entries, and those beyond a reserve, are registered from the next
+  // count, so they are exact in every cycle.
+  assign count_d = count_q + (alloc_valid_i ? alloc_cells_i : '0) - count_t'(fire);
+  assign spare_d = (count_d < count_t'(ENTRIES - RESERVE))
+      ? count_t'(ENTRIES - RESERVE) - count_d : '0;
+
+  // Move the head entry to the output once it is filled
+  // An entry stays in use until its append is taken, so its index is not
+  // handed out again while it sits in the output register.
+  assign fire = out_valid_q && append_ready_i;
+  assign load = (!out_valid_q || fire) && used_q[head_q] && filled_q[head_q];
+
+  pbm_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(WORD_BITS)
+  ) u_cells (
+      .clk_i       (clk_i),
+      .write_en_i  (cell_valid_i),
+      .write_addr_i(cell_index_i),
+      .write_data_i({cell_tag_i, cell_data_i}),
+      .read_en_i   (load && !block_kind_q[head_q]),
+      .read_addr_i (head_q),
+      .read_data_o (read_word)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q   <= '0;
+      filled_q <= '0;
+    end else if (clear_i) begin
+      used_q   <= '0;
+      filled_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (alloc_valid_i && in_range[i]) begin
+          used_q[i]   <= 1'b1;
+          filled_q[i] <= 1'b0;
+        end
+      end
+      if (cell_valid_i) begin
+        filled_q[cell_index_i] <= 1'b1;
+      end
+      if (block_valid_i) begin
+        filled_q[block_index_i] <= 1'b1;
+      end
+      if (fire) begin
+        used_q[out_index_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (alloc_valid_i && in_range[i]) begin
+        block_kind_q[i] <= alloc_kind_i == APPEND_BLOCK;
+        queue_q[i] <= alloc_queue_i;
+        grantless_q[i] <= alloc_grantless_i && index_t'(i) == alloc_last;
+      end
+    end
+    if (block_valid_i) begin
+      page_q[block_index_i]   <= block_page_i;
+      block_q[block_index_i]  <= block_block_i;
+      poison_q[block_index_i] <= block_poison_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q            <= '0;
+      head_q            <= '0;
+      count_q           <= '0;
+      free_q            <= count_t'(ENTRIES);
+      spare_q           <= count_t'(ENTRIES - RESERVE);
+      out_valid_q       <= 1'b0;
+      out_index_q       <= '0;
+      out_block_q       <= 1'b0;
+      out_grantless_q   <= 1'b0;
+      out_queue_q       <= '0;
+      out_page_q        <= '0;
+      out_block_index_q <= '0;
+      out_poison_q      <= 1'b0;
+    end else if (clear_i) begin
+      tail_q      <= '0;
+      head_q      <= '0;
+      count_q     <= '0;
+      free_q      <= count_t'(ENTRIES);
+      spare_q     <= count_t'(ENTRIES - RESERVE);
+      out_valid_q <= 1'b0;
+    end else begin
+      if (alloc_valid_i) begin
+        tail_q <= tail_q + index_t'(alloc_cells_i);
+      end
+      count_q <= count_d;
+      free_q  <= count_t'(ENTRIES) - count_d;
+      spare_q <= spare_d;
+      if (load) begin
+        head_q            <= head_q + 1'b1;
+        out_valid_q       <= 1'b1;
+        out_index_q       <= head_q;
+        out_block_q       <= block_kind_q[head_q];
+        out_grantless_q   <= grantless_q[head_q];
+        out_queue_q       <= queue_q[head_q];
+        out_page_q        <= page_q[head_q];
+        out_block_index_q <= block_q[head_q];
+        out_poison_q      <= poison_q[head_q];
+      end else if (fire) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Output
+  // A block reservation carries no tag or data.
+  assign append_valid_o = out_valid_q;
+  assign append_o = '{
+          kind: out_block_q ? APPEND_BLOCK : APPEND_CELL,
+          queue: out_queue_q,
+          page: out_block_q ? out_page_q : '0,
+          block: out_block_q ? out_block_index_q : '0,
+          poison: out_block_q && out_poison_q,
+          tag: out_block_q ? '0 : read_word[CELL_BITS+:TAG_BITS],
+          data: out_block_q ? '0 : read_word[0+:CELL_BITS]
+      };
+  assign append_index_o = out_index_q;
+  assign grantless_done_valid_o = fire && out_grantless_q;
+  assign grantless_done_queue_o = out_queue_q;
+
+  // Flush match
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      queue_match[i] = used_q[i] && queue_q[i] == match_queue_i;
+    end
+  end
+
+  assign match_o = |queue_match;
+  assign empty_o = count_q == '0;
+  assign alloc_base_o = tail_q;
+  assign free_o = free_q;
+  assign spare_o = spare_q;
+
+  // Assertions
+  logic cell_fill_bad;
+  logic block_fill_bad;
+
+  assign cell_fill_bad = cell_valid_i && (!used_q[cell_index_i] || filled_q[cell_index_i]
+      || block_kind_q[cell_index_i]);
+  assign block_fill_bad = block_valid_i && (!used_q[block_index_i] || filled_q[block_index_i]
+      || !block_kind_q[block_index_i]);
+
+  `PBM_ASSERT_NEVER(alloc_overflow_a, alloc_valid_i && alloc_cells_i > free_o)
+  `PBM_ASSERT_NEVER(alloc_empty_a, alloc_valid_i && alloc_cells_i == '0)
+  `PBM_ASSERT_NEVER(cell_fill_a, cell_fill_bad)
+  `PBM_ASSERT_NEVER(block_fill_a, block_fill_bad)
+  `PBM_ASSERT_NEVER(fill_collision_a,
+                    cell_valid_i && block_valid_i && cell_index_i == block_index_i)
+  `PBM_ASSERT(count_range_a, count_q <= count_t'(ENTRIES))
+  `PBM_ASSERT(free_exact_a, free_q == count_t'(ENTRIES) - count_q)
+  `PBM_ASSERT_STABLE(append_stable_a, append_valid_o, append_ready_i, append_o)
+  `PBM_ASSERT_KNOWN(append_valid_known_a, append_valid_o)
+
+endmodule
