@@ -55,12 +55,19 @@ module pbm_lookahead
   line_count_t occupied_d;
   line_count_t occupied_q;
 
-  // Write stage
+  // Classify stage
   logic stage_valid_q;
+  logic stage_accept_q;
+  logic stage_invalid_q;
+  logic stage_flushing_q;
+  logic stage_commit_same_q;
+  queue_t stage_queue_q;
   dl_slot_t stage_slot_q;
-  exit_t stage_entry_q;
-  participant_t stage_participant_q;
-  request_events_t stage_events_q;
+
+  // Event stage
+  logic event_valid_q;
+  request_event_t event_q;
+  request_events_t events_q;
 
   // Exit prefetch
   logic forward_q;
@@ -74,60 +81,88 @@ module pbm_lookahead
   // Per-queue counts
   queue_count_t requestable_q[MAX_QUEUES];
   logic [MAX_QUEUES-1:0] requestable_nonzero_q;
+  logic [MAX_QUEUES-1:0] requestable_several_q;
   line_count_t pending_q[MAX_QUEUES];
   logic [MAX_QUEUES-1:0] pending_nonzero_q;
 
   // Request handshake
   logic accept;
   logic advance;
-  logic queue_invalid;
-  logic queue_flushing;
-  logic queue_empty;
-  entry_kind_e accept_kind;
-  logic accept_real;
 
   assign deq_ready_o = rst_ni && advance_i && !hold_i;
   assign accept = deq_valid_i && deq_ready_o;
   assign advance = deq_ready_o && ((occupied_q != '0) || deq_valid_i);
 
-  // Classify the request
-  assign queue_invalid = {1'b0, deq_queue_i} >= cfg_i.mode_cfg.num_queues;
-  assign queue_flushing = flush_i.active && (flush_i.queue == deq_queue_i);
-  assign queue_empty = !requestable_nonzero_q[deq_queue_i];
-
-  always_comb begin
-    if (queue_invalid) begin
-      accept_kind = ENTRY_INVALID;
-    end else if (queue_flushing) begin
-      accept_kind = ENTRY_FLUSHED;
-    end else if (queue_empty) begin
-      accept_kind = ENTRY_EMPTY;
+  // Register the request
+  // Only the invalid and flushing checks and the same-cycle commit compare
+  // see the request inputs. The requestable count is looked up one cycle
+  // later, from registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q  <= 1'b0;
+      stage_accept_q <= 1'b0;
     end else begin
-      accept_kind = ENTRY_REAL;
+      stage_valid_q  <= advance && !clear_i;
+      stage_accept_q <= accept && !clear_i;
     end
   end
 
-  assign accept_real = accept && (accept_kind == ENTRY_REAL);
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      stage_invalid_q <= {1'b0, deq_queue_i} >= cfg_i.mode_cfg.num_queues;
+      stage_flushing_q <= flush_i.active && (flush_i.queue == deq_queue_i);
+      stage_commit_same_q <= commit_valid_i && (commit_i.queue == deq_queue_i);
+      stage_queue_q <= deq_queue_i;
+      stage_slot_q <= write_slot_q;
+    end
+  end
+
+  // Classify the request
+  // The count now includes the commits of the acceptance cycle, which the
+  // request must not see, so a commit of its queue in that cycle is taken
+  // back by asking for two cells instead of one.
+  logic stage_visible;
+  entry_kind_e stage_kind;
+  logic stage_real;
+  exit_t stage_entry;
+
+  assign stage_visible = stage_commit_same_q ? requestable_several_q[stage_queue_q] :
+      requestable_nonzero_q[stage_queue_q];
+
+  always_comb begin
+    if (!stage_accept_q) begin
+      stage_kind = ENTRY_IDLE;
+    end else if (stage_invalid_q) begin
+      stage_kind = ENTRY_INVALID;
+    end else if (stage_flushing_q) begin
+      stage_kind = ENTRY_FLUSHED;
+    end else if (!stage_visible) begin
+      stage_kind = ENTRY_EMPTY;
+    end else begin
+      stage_kind = ENTRY_REAL;
+    end
+  end
+
+  assign stage_real = stage_valid_q && (stage_kind == ENTRY_REAL);
+  assign stage_entry.kind = stage_kind;
+  assign stage_entry.queue = stage_queue_q;
 
   // Requestable counts
-  // A commit is counted at the end of its cycle, so a request in the same
-  // cycle does not see it and a request in the next cycle does. A commit and
-  // a claim of one queue in one cycle cancel, and neither is written.
+  // A commit is counted at the end of its cycle. A commit and a claim of one
+  // queue in one cycle cancel, and neither is written.
+  logic detach;
   logic requestable_cancel;
   logic commit_write;
   logic claim_write;
-  queue_count_t commit_count;
-  queue_count_t claim_count;
-  logic claim_nonzero;
-  logic detach;
+  queue_count_t commit_base;
+  queue_count_t claim_base;
 
   assign detach = flush_detach_i && flush_i.active;
-  assign requestable_cancel = commit_valid_i && accept_real && (commit_i.queue == deq_queue_i);
+  assign requestable_cancel = commit_valid_i && stage_real && (commit_i.queue == stage_queue_q);
   assign commit_write = commit_valid_i && !requestable_cancel;
-  assign claim_write = accept_real && !requestable_cancel;
-  assign commit_count = requestable_q[commit_i.queue] + 1'b1;
-  assign claim_count = requestable_q[deq_queue_i] - 1'b1;
-  assign claim_nonzero = requestable_q[deq_queue_i] != queue_count_t'(1);
+  assign claim_write = stage_real && !requestable_cancel;
+  assign commit_base = requestable_q[commit_i.queue];
+  assign claim_base = requestable_q[stage_queue_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,27 +170,31 @@ module pbm_lookahead
         requestable_q[index] <= '0;
       end
       requestable_nonzero_q <= '0;
+      requestable_several_q <= '0;
     end else begin
       for (int unsigned index = 0; index < MAX_QUEUES; index++) begin
         if (clear_i || (detach && (flush_i.queue == queue_t'(index)))) begin
           requestable_q[index] <= '0;
           requestable_nonzero_q[index] <= 1'b0;
+          requestable_several_q[index] <= 1'b0;
         end else if (commit_write && (commit_i.queue == queue_t'(index))) begin
-          requestable_q[index] <= commit_count;
+          requestable_q[index] <= commit_base + 1'b1;
           requestable_nonzero_q[index] <= 1'b1;
-        end else if (claim_write && (deq_queue_i == queue_t'(index))) begin
-          requestable_q[index] <= claim_count;
-          requestable_nonzero_q[index] <= claim_nonzero;
+          requestable_several_q[index] <= requestable_nonzero_q[index];
+        end else if (claim_write && (stage_queue_q == queue_t'(index))) begin
+          requestable_q[index] <= claim_base - 1'b1;
+          requestable_nonzero_q[index] <= requestable_several_q[index];
+          requestable_several_q[index] <= claim_base > queue_count_t'(2);
         end
       end
     end
   end
 
   // Pending counts
-  // A real request is pending from its acceptance until it leaves the line.
-  // Requests accepted before a flush stay real and pending, and egress answers
-  // them at exit. Requests refused as flushed never count, so the flush sees
-  // quiet once every real entry of the queue has left.
+  // A real request is pending from its classification until it leaves the
+  // line. Requests accepted before a flush stay real and pending, and egress
+  // answers them at exit. Requests refused as flushed never count, so the
+  // flush sees quiet once every real entry of the queue has left.
   logic pending_cancel;
   logic pending_add;
   logic pending_remove;
@@ -163,10 +202,10 @@ module pbm_lookahead
   line_count_t pending_remove_count;
   logic pending_remove_nonzero;
 
-  assign pending_cancel = accept_real && exit_real && (exit_entry.queue == deq_queue_i);
-  assign pending_add = accept_real && !pending_cancel;
+  assign pending_cancel = stage_real && exit_real && (exit_entry.queue == stage_queue_q);
+  assign pending_add = stage_real && !pending_cancel;
   assign pending_remove = exit_real && !pending_cancel;
-  assign pending_add_count = pending_q[deq_queue_i] + 1'b1;
+  assign pending_add_count = pending_q[stage_queue_q] + 1'b1;
   assign pending_remove_count = pending_q[exit_entry.queue] - 1'b1;
   assign pending_remove_nonzero = pending_q[exit_entry.queue] != line_count_t'(1);
 
@@ -181,7 +220,7 @@ module pbm_lookahead
         if (clear_i) begin
           pending_q[index] <= '0;
           pending_nonzero_q[index] <= 1'b0;
-        end else if (pending_add && (deq_queue_i == queue_t'(index))) begin
+        end else if (pending_add && (stage_queue_q == queue_t'(index))) begin
           pending_q[index] <= pending_add_count;
           pending_nonzero_q[index] <= 1'b1;
         end else if (pending_remove && (exit_entry.queue == queue_t'(index))) begin
@@ -192,7 +231,10 @@ module pbm_lookahead
     end
   end
 
-  assign flush_quiet_o = !pending_nonzero_q[flush_i.queue];
+  // A request accepted just before the flush started may still be in the
+  // classify stage, not yet counted
+  assign flush_quiet_o = !pending_nonzero_q[flush_i.queue] &&
+      !(stage_real && (stage_queue_q == flush_i.queue));
 
   // Line pointers and counts
   always_comb begin
@@ -230,42 +272,40 @@ module pbm_lookahead
     end
   end
 
-  // Write stage
-  // The entry is written one cycle after its advance, which keeps the RAM
-  // write off the request input path. The prefetch below forwards it when D
-  // is 2 and its slot is read in that cycle.
+  // Report the event
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q  <= 1'b0;
-      stage_events_q <= '0;
+      event_valid_q <= 1'b0;
+      events_q <= '0;
+    end else if (clear_i) begin
+      event_valid_q <= 1'b0;
+      events_q <= '0;
     end else begin
-      stage_valid_q <= advance && !clear_i;
-      stage_events_q.accepted <= accept;
-      stage_events_q.real_request <= accept_real;
-      stage_events_q.refused_empty <= accept && (accept_kind == ENTRY_EMPTY);
-      stage_events_q.refused_invalid <= accept && (accept_kind == ENTRY_INVALID);
-      stage_events_q.refused_flushed <= accept && (accept_kind == ENTRY_FLUSHED);
+      event_valid_q <= stage_valid_q;
+      events_q.accepted <= stage_accept_q;
+      events_q.real_request <= stage_real;
+      events_q.refused_empty <= stage_kind == ENTRY_EMPTY;
+      events_q.refused_invalid <= stage_kind == ENTRY_INVALID;
+      events_q.refused_flushed <= stage_kind == ENTRY_FLUSHED;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance) begin
-      stage_slot_q <= write_slot_q;
-      stage_entry_q.kind <= accept ? accept_kind : ENTRY_IDLE;
-      stage_entry_q.queue <= deq_queue_i;
-      stage_participant_q <= accept_real ? participant_t'(deq_queue_i) : phantom;
+    if (stage_valid_q) begin
+      event_q.queue <= stage_real ? participant_t'(stage_queue_q) : phantom;
+      event_q.slot  <= stage_slot_q;
     end
   end
 
-  assign request_valid_o = stage_valid_q;
-  assign request_o.queue = stage_participant_q;
-  assign request_o.slot = stage_slot_q;
-  assign events_o = stage_events_q;
+  assign request_valid_o = event_valid_q;
+  assign request_o = event_q;
+  assign events_o = events_q;
 
   // Exit prefetch
-  // Each advance reads the entry that leaves at the next advance. A slot that
-  // the write stage fills in the same cycle is taken from the stage, because
-  // the RAM returns the old word.
+  // Each advance reads the entry that leaves at the next advance. The
+  // classify stage writes its entry one cycle after the advance, so when D
+  // is 2 the slot read is the one being written, and the RAM would return
+  // the old word. The entry is then taken from the stage.
   assign read_slot = write_slot_q + 1'b1 - dl_slot_t'(delay);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,7 +318,7 @@ module pbm_lookahead
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      forward_entry_q <= stage_entry_q;
+      forward_entry_q <= stage_entry;
     end
   end
 
@@ -289,7 +329,7 @@ module pbm_lookahead
       .clk_i       (clk_i),
       .write_en_i  (stage_valid_q),
       .write_addr_i(stage_slot_q),
-      .write_data_i(stage_entry_q),
+      .write_data_i(stage_entry),
       .read_en_i   (advance),
       .read_addr_i (read_slot),
       .read_data_o (line_read_data)
@@ -304,7 +344,7 @@ module pbm_lookahead
   assign exit_real = exit_valid_o && (exit_entry.kind == ENTRY_REAL);
   assign exit_o = exit_entry;
 
-  assign idle_o = (occupied_q == '0) && !stage_valid_q;
+  assign idle_o = (occupied_q == '0) && !stage_valid_q && !event_valid_q;
 
   // Unused inputs
   logic unused_inputs;
@@ -322,6 +362,7 @@ module pbm_lookahead
   `PBM_ASSERT(exit_on_advance_a, exit_valid_o |-> advance)
   `PBM_ASSERT(exit_kind_known_a, exit_valid_o |-> !$isunknown(exit_entry))
   `PBM_ASSERT(accept_advances_a, accept |-> advance)
+  `PBM_ASSERT(several_means_nonzero_a, (requestable_several_q & ~requestable_nonzero_q) == '0)
   `PBM_ASSERT(commit_queue_valid_a,
               commit_valid_i |-> ({1'b0, commit_i.queue} < cfg_i.mode_cfg.num_queues))
   `PBM_ASSERT_NEVER(requestable_overflow_a, commit_valid_i && (requestable_q[commit_i.queue] == '1))
@@ -330,6 +371,8 @@ module pbm_lookahead
   `PBM_ASSERT_NEVER(commit_at_detach_a,
                     detach && commit_valid_i && (commit_i.queue == flush_i.queue))
   `PBM_ASSERT(request_participant_range_a, request_valid_o |-> (request_o.queue <= phantom))
-  `PBM_ASSERT(claim_visible_a, accept_real |-> (requestable_q[deq_queue_i] != '0))
+  `PBM_ASSERT(claim_visible_a, stage_real |-> (claim_base != '0))
+  `PBM_ASSERT(claim_leaves_commit_a,
+              stage_real && stage_commit_same_q |-> (claim_base > queue_count_t'(1)))
 
 endmodule

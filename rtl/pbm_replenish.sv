@@ -264,7 +264,7 @@ module pbm_replenish
   logic busy;
   logic period_end;
   logic launch;
-  participant_t first_q;
+  logic [PARTICIPANTS-1:0] ahead_q;
 
   assign any_eligible = |leaf_valid;
   assign busy = tree_busy || lists_busy;
@@ -319,7 +319,7 @@ module pbm_replenish
       .launch_full_i(ecqf),
       .leaf_valid_i (leaf_valid),
       .leaf_key_i   (leaf_key),
-      .first_i      (first_q),
+      .leaf_ahead_i (ahead_q),
       .busy_o       (tree_busy),
       .tap_valid_o  (tap_valid),
       .tap_found_o  (tap_found),
@@ -339,13 +339,18 @@ module pbm_replenish
   assign apply = decision_valid && decision_found && !decision_masked && !clear_i;
   assign apply_participant = decision_participant;
 
+  // Rotate the tie order
+  // Participants above the winner go first at the next decision. The order
+  // is kept decoded so that the first tree stage sees flops only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q <= '0;
+      ahead_q <= '1;
     end else if (clear_i) begin
-      first_q <= '0;
+      ahead_q <= '1;
     end else if (apply) begin
-      first_q <= apply_participant + 1'b1;
+      for (int unsigned index = 0; index < PARTICIPANTS; index++) begin
+        ahead_q[index] <= participant_t'(index) > apply_participant;
+      end
     end
   end
 

@@ -20,9 +20,9 @@ module pbm_tournament #(
     input logic launch_i,
     input logic launch_full_i,
 
-    input logic [LEAVES-1:0] leaf_valid_i,
-    input logic [KEY_BITS-1:0] leaf_key_i[LEAVES],
-    input logic [INDEX_BITS-1:0] first_i,
+    input logic [  LEAVES-1:0] leaf_valid_i,
+    input logic [KEY_BITS-1:0] leaf_key_i  [LEAVES],
+    input logic [  LEAVES-1:0] leaf_ahead_i,
 
     output logic busy_o,
 
@@ -37,7 +37,7 @@ module pbm_tournament #(
 
   typedef logic [INDEX_BITS-1:0] index_t;
 
-  // A larger key wins, then a leaf at or after first_i, then the lower index
+  // A larger key wins, then a leaf marked ahead, then the lower index
   typedef struct packed {
     logic found;
     logic [KEY_BITS-1:0] key;
@@ -96,7 +96,7 @@ module pbm_tournament #(
   for (genvar leaf_index = 0; leaf_index < LEAVES; leaf_index++) begin : g_leaf
     assign leaf[leaf_index].rank.found = leaf_valid_i[leaf_index];
     assign leaf[leaf_index].rank.key = leaf_key_i[leaf_index];
-    assign leaf[leaf_index].rank.ahead = index_t'(leaf_index) >= first_i;
+    assign leaf[leaf_index].rank.ahead = leaf_ahead_i[leaf_index];
     assign leaf[leaf_index].index = index_t'(leaf_index);
   end
 
