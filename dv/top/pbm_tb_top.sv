@@ -73,9 +73,23 @@ module pbm_tb_top (
     output logic [7:0] tb_flags
 );
 
+  // Hold the design in reset until the testbench has driven reset low at a
+  // clock edge, so a random start value on the rst_n input is never seen as
+  // a released reset.
+  logic reset_seen = 1'b0;
+  logic dut_rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign dut_rst_n = rst_n && reset_seen;
+
   pbm_top u_pbm_top (
       .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .rst_ni         (dut_rst_n),
       .s_axis_tvalid_i(s_axis_tvalid),
       .s_axis_tready_o(s_axis_tready),
       .s_axis_tdata_i (s_axis_tdata),

@@ -6,9 +6,16 @@ from pbm_env import TestFailure, run_case, seed_name
 from pbm_memory import ShimConfig
 from pbm_traffic import Uniform
 
+# Below the write path's sustained rate, so that these cases stay apart from tail overflow
+FAULT_LOAD = 0.6
+
+
+def light_uniform(queues, rng):
+    return Uniform(queues, rng, rate_in=FAULT_LOAD, rate_out=FAULT_LOAD)
+
 
 async def faulty_memory(dut, name, config, run=20_000, default_seed="maple"):
-    env = await run_case(dut, seed_name(name, default_seed), 0, Uniform, run, fill=6_000,
+    env = await run_case(dut, seed_name(name, default_seed), 0, light_uniform, run, fill=6_000,
                          shim=config, fixed_delay=False)
     env.log.info(f"[{env.seed}] poisoned outputs {env.scoreboard.poisoned_outputs}; "
                  f"memory {env.shim.summary()}")
@@ -58,7 +65,7 @@ async def flush_with_reads_in_flight(dut):
     env = PbmEnv(dut, seed_name("flush-reads-in-flight", "maple"), mode=0)
     await env.start()
     queue = 77
-    phases = Phases(Uniform(MODES[0].queues, env.rng), 6_000, 24_000)
+    phases = Phases(light_uniform(MODES[0].queues, env.rng), 6_000, 24_000)
     traffic = FlushWindow(phases, queue)
     env.traffic = traffic
     traffic.start = env.cycle
@@ -83,6 +90,6 @@ async def flush_with_reads_in_flight(dut):
     counts = env.model.counts
     env.log.info(f"[{env.seed}] placeholders {counts['flushed_in_line']}, drops {counts['drop_flushing']}, "
                  f"refused {counts['refused_flushed']}")
-    await env.check_end(skip=("REFUSED_FLUSHED",))
+    await env.check_end()
     if counts["flushed_in_line"] == 0:
         raise TestFailure(f"[{env.seed}] no request of the flushed queue was in the delay line")
