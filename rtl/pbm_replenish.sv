@@ -224,10 +224,16 @@ module pbm_replenish
   // Lookahead keys rank the oldest first leader highest: a leader from the
   // previous lap of the slot count beats any from the current lap, and a
   // lower slot beats a higher one. Low-latency keys rank the largest A - C
-  // highest. Adding the head target, which every queue shares, would not
-  // change the order, so it is left out.
+  // highest. A low-latency queue takes part while it has cells not yet
+  // granted and A - C plus the head target is positive, which keeps its cells
+  // granted and not yet requested below the target. Adding the target, which
+  // every queue shares, to the key would not change the order, so it is left
+  // out of the key.
   logic [PARTICIPANTS-1:0] leaf_valid;
   tree_key_t leaf_key[PARTICIPANTS];
+  deficit_t deficit_floor;
+
+  assign deficit_floor = -deficit_t'(cfg_i.mode_cfg.head_target);
 
   for (genvar index = 0; index < PARTICIPANTS; index++) begin : g_leaf
     tree_key_t age_key;
@@ -242,7 +248,7 @@ module pbm_replenish
 
       assign deficit_key = {~deficit_q[index][DEFICIT_BITS-1], deficit_q[index][DEFICIT_BITS-2:0]};
       assign deficit_valid = !available_q[index][AVAILABLE_BITS-1] &&
-          (available_q[index] != '0) && head_short_i[index] && !flushing[index];
+          (available_q[index] != '0) && (deficit_q[index] > deficit_floor) && !flushing[index];
       assign leaf_valid[index] = ecqf ? age_valid : deficit_valid;
       assign leaf_key[index] = ecqf ? age_key : deficit_key;
     end else begin : g_lookahead
@@ -378,6 +384,8 @@ module pbm_replenish
   assign idle_o = !busy && !due_q;
 
   // Unused inputs
+  // Low-latency eligibility counts granted cells not yet requested instead of
+  // the head list, which also holds cells of requests waiting in the line.
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i, commit_i.slot, head_short_i};
 

@@ -97,6 +97,7 @@ module pbm_replenish_tb
   logic lookahead;
   int   queues;
   int   block;
+  int   head_target;
   int   deadline;
 
   function automatic void set_mode(int new_mode);
@@ -107,6 +108,7 @@ module pbm_replenish_tb
     lookahead = DEFAULT_MODE_TABLE[new_mode].policy == POLICY_ECQF;
     queues = int'(DEFAULT_MODE_TABLE[new_mode].num_queues);
     block = int'(DEFAULT_MODE_TABLE[new_mode].block_cells);
+    head_target = int'(DEFAULT_MODE_TABLE[new_mode].head_target);
     deadline = lookahead ? LOOKAHEAD_DEADLINE : LOW_LATENCY_DEADLINE;
   endfunction
 
@@ -122,10 +124,12 @@ module pbm_replenish_tb
   longint unsigned event_number;
 
   // Low-latency reference
-  // MDQF from its definition: at most once every b cycles, among queues with
-  // cells not yet granted and a short head, the one with the largest
+  // MDQF from its definition: at most once every b cycles while a read ID is
+  // free, among queues with cells not yet granted and fewer granted cells
+  // not yet requested than the head target, the one with the largest
   // requests-minus-granted gets b cells. Ties go to the first queue at or
-  // after the one following the previous winner.
+  // after the one following the previous winner. The head list state plays
+  // no part.
   int deficit[MAX_QUEUES];
   int available[MAX_QUEUES];
   int first_queue;
@@ -296,7 +300,7 @@ module pbm_replenish_tb
     end
     for (int step = 0; step < queues; step++) begin
       int q = (first_queue + step) % queues;
-      if ((available[q] > 0) && head_short[q] && !flushing(
+      if ((available[q] > 0) && ((-deficit[q]) < head_target) && !flushing(
               q
           ) && (!found || (deficit[q] > deficit[winner]))) begin
         found  = 1'b1;
@@ -476,7 +480,8 @@ module pbm_replenish_tb
         end
       end
 
-      // Commits, head state and read IDs, which only low-latency mode uses
+      // Commits and read IDs, which only low-latency mode uses, and head
+      // state, which no mode uses
       commit_valid = !in_reset && !clear && (below(100) < commit_percent);
       commit.queue = queue_t'((below(2) == 0) ? hot_queue : below(queues));
       commit.slot  = slot_t'(below(CELL_SLOTS));
@@ -487,7 +492,7 @@ module pbm_replenish_tb
         head_short[below(queues)] ^= 1'b1;
       end
       if (below(64) == 0) begin
-        head_short = lookahead ? MAX_QUEUES'(next_random()) : '1;
+        head_short = MAX_QUEUES'(next_random());
       end
       read_id_available = below(100) < read_id_percent;
 
