@@ -247,6 +247,7 @@ module pbm_tail_writer
   page_t retire_page;
   page_block_t retire_block;
   logic retire_error;
+  logic retire_room;
   logic release_valid;
   record_t release_index;
   logic release_done;
@@ -586,6 +587,12 @@ module pbm_tail_writer
 
   // Select the next decision
   // A replayed operation goes first, then grants, then write retirements.
+  // Retirements follow each other in consecutive cycles and must stay in
+  // order, so one that will poison a page is taken only while the decision
+  // FIFO has room for it and for the operation ahead of it, and never
+  // replays.
+  assign retire_room = !retire_error || decision_count_q <= decision_count_t'(DECISION_ENTRIES - 2);
+
   always_comb begin
     select_op    = replay_q;
     select_valid = replay_valid_q;
@@ -602,7 +609,7 @@ module pbm_tail_writer
       };
       select_valid = 1'b1;
       grant_pop = 1'b1;
-    end else if (!replay_valid_q && retire_valid) begin
+    end else if (!replay_valid_q && retire_valid && retire_room) begin
       select_op = '{
           kind: OP_RETIRE,
           queue: retire_queue,
@@ -742,6 +749,7 @@ module pbm_tail_writer
       .retire_block_o       (retire_block),
       .retire_error_o       (retire_error),
       .retire_result_valid_i(done_retire || abort_retire),
+      .retire_result_index_i(decide_q.record),
       .retire_result_acked_i(done_retire),
       .release_valid_o      (release_valid),
       .release_index_o      (release_index),
@@ -1073,6 +1081,7 @@ module pbm_tail_writer
   `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start) + ahead_t'(append_fail))
   `PBM_ASSERT_NEVER(ring_overlap_a, (done_block || done_claim) && transfer_go)
   `PBM_ASSERT_NEVER(acked_overflow_a, done_retire && acked_count == '1)
+  `PBM_ASSERT_NEVER(retire_replay_a, replay && is_retire)
   `PBM_ASSERT_NEVER(detach_busy_a, flush_detach_i && !flush_quiet_q)
   `PBM_ASSERT_STABLE(page_req_stable_a, page_req_valid_o, page_req_ready_i, page_req_o)
   `PBM_ASSERT_KNOWN(page_req_valid_known_a, page_req_valid_o)

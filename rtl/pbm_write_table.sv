@@ -55,6 +55,7 @@ module pbm_write_table
     output page_block_t retire_block_o,
     output logic        retire_error_o,
     input  logic        retire_result_valid_i,
+    input  record_t     retire_result_index_i,
     input  logic        retire_result_acked_i,
 
     output logic    release_valid_o,
@@ -71,13 +72,6 @@ module pbm_write_table
 
   typedef logic [COUNT_BITS-1:0] count_t;
 
-  typedef enum logic [1:0] {
-    HEAD_IDLE,
-    HEAD_RETIRE,
-    HEAD_RESULT,
-    HEAD_RELEASE
-  } head_state_e;
-
   // Record fields
   logic [WRITE_RECORDS-1:0] live_q;
   logic [WRITE_RECORDS-1:0] appended_q;
@@ -89,18 +83,19 @@ module pbm_write_table
   logic [WRITE_RECORDS-1:0] claimed_q;
   logic [WRITE_RECORDS-1:0] claim_done_q;
   logic [WRITE_RECORDS-1:0] acked_q;
+  logic [WRITE_RECORDS-1:0] retired_q;
+  logic [WRITE_RECORDS-1:0] decided_q;
   queue_t queue_q[WRITE_RECORDS];
   page_t page_q[WRITE_RECORDS];
   page_block_t block_q[WRITE_RECORDS];
 
-  // Pointers and head state
+  // Pointers
   record_t tail_q;
   record_t head_q;
+  record_t retire_q;
   record_t issue_q;
   record_t resolve_q;
   count_t count_q;
-  head_state_e head_state_d;
-  head_state_e head_state_q;
   logic stopped_q;
   logic shown_q;
 
@@ -108,7 +103,10 @@ module pbm_write_table
   logic free_head;
   logic issue_skip;
   logic issue_fire;
-  logic head_ready;
+  logic retire_open;
+  logic retire_written;
+  logic retire_pass;
+  logic retire_skip;
   logic issued_valid;
   logic issued_ready;
   count_t issued_count;
@@ -201,81 +199,70 @@ module pbm_write_table
       .count_o     (issued_count)
   );
 
-  // Retire the head record
-  // A failed record leaves once the issue pointer has passed it. A claimed
-  // record frees nothing and its counts moved at the claim, so it leaves
-  // once its claim has read the retained copies. Any other record goes
-  // through the decision pipeline and then releases its copies.
-  assign head_ready = live_q[head_q] && responded_q[head_q] && filled_q[head_q];
+  // Retire records in order, one per cycle
+  // A failed record passes once the issue pointer has passed it. A claimed
+  // record frees nothing and its counts moved at the claim, so it passes
+  // without a decision. Any other record goes to the decision pipeline,
+  // which may still find it claimed, while later records follow it.
+  assign retire_open = live_q[retire_q] && !retired_q[retire_q];
+  assign retire_written = responded_q[retire_q] && filled_q[retire_q];
+  assign retire_skip = retire_open && ((failed_q[retire_q] && passed_q[retire_q])
+      || (retire_written && claimed_q[retire_q]));
+  assign retire_valid_o = retire_open && retire_written && !claimed_q[retire_q];
+  assign retire_pass = retire_skip || (retire_valid_o && retire_ready_i);
 
+  assign retire_index_o = retire_q;
+  assign retire_queue_o = queue_q[retire_q];
+  assign retire_page_o = page_q[retire_q];
+  assign retire_block_o = block_q[retire_q];
+  assign retire_error_o = error_q[retire_q];
+
+  // Free the head record
+  // A decided record that was acknowledged first releases its retained
+  // copies, and one taken by a claim waits until the claim has read them.
   always_comb begin
-    head_state_d = head_state_q;
     free_head = 1'b0;
-    unique case (head_state_q)
-      HEAD_IDLE: begin
-        if (live_q[head_q] && failed_q[head_q] && passed_q[head_q]) begin
-          free_head = 1'b1;
-        end else if (head_ready && claimed_q[head_q]) begin
-          free_head = claim_done_q[head_q];
-        end else if (head_ready) begin
-          head_state_d = HEAD_RETIRE;
-        end
+    if (live_q[head_q] && decided_q[head_q]) begin
+      if (failed_q[head_q]) begin
+        free_head = 1'b1;
+      end else if (acked_q[head_q]) begin
+        free_head = release_done_i;
+      end else begin
+        free_head = claim_done_q[head_q];
       end
-      HEAD_RETIRE: begin
-        if (retire_ready_i) begin
-          head_state_d = HEAD_RESULT;
-        end
-      end
-      HEAD_RESULT: begin
-        if (retire_result_valid_i) begin
-          head_state_d = retire_result_acked_i ? HEAD_RELEASE : HEAD_IDLE;
-        end
-      end
-      HEAD_RELEASE: begin
-        if (release_done_i) begin
-          free_head = 1'b1;
-          head_state_d = HEAD_IDLE;
-        end
-      end
-    endcase
+    end
   end
 
-  assign retire_valid_o  = head_state_q == HEAD_RETIRE;
-  assign retire_index_o  = head_q;
-  assign retire_queue_o  = queue_q[head_q];
-  assign retire_page_o   = page_q[head_q];
-  assign retire_block_o  = block_q[head_q];
-  assign retire_error_o  = error_q[head_q];
-  assign release_valid_o = head_state_q == HEAD_RELEASE;
+  assign release_valid_o = live_q[head_q] && decided_q[head_q] && acked_q[head_q];
   assign release_index_o = head_q;
 
   // Pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_q       <= '0;
-      head_q       <= '0;
-      issue_q      <= '0;
-      resolve_q    <= '0;
-      count_q      <= '0;
-      head_state_q <= HEAD_IDLE;
-      stopped_q    <= 1'b0;
-      shown_q      <= 1'b0;
+      tail_q    <= '0;
+      head_q    <= '0;
+      retire_q  <= '0;
+      issue_q   <= '0;
+      resolve_q <= '0;
+      count_q   <= '0;
+      stopped_q <= 1'b0;
+      shown_q   <= 1'b0;
     end else begin
       shown_q <= write_cmd_valid_o && !write_cmd_ready_i;
       if (clear_i) begin
-        tail_q       <= '0;
-        head_q       <= '0;
-        issue_q      <= '0;
-        resolve_q    <= '0;
-        count_q      <= '0;
-        head_state_q <= HEAD_IDLE;
+        tail_q    <= '0;
+        head_q    <= '0;
+        retire_q  <= '0;
+        issue_q   <= '0;
+        resolve_q <= '0;
+        count_q   <= '0;
       end else begin
-        tail_q       <= tail_q + record_t'(alloc);
-        head_q       <= head_q + record_t'(free_head);
-        issue_q      <= issue_q + record_t'(issue_fire || issue_skip);
-        resolve_q    <= resolve_q + record_t'(append_valid_i);
-        count_q      <= count_q + count_t'(alloc) - count_t'(free_head);
-        head_state_q <= head_state_d;
+        tail_q    <= tail_q + record_t'(alloc);
+        head_q    <= head_q + record_t'(free_head);
+        retire_q  <= retire_q + record_t'(retire_pass);
+        issue_q   <= issue_q + record_t'(issue_fire || issue_skip);
+        resolve_q <= resolve_q + record_t'(append_valid_i);
+        count_q   <= count_q + count_t'(alloc) - count_t'(free_head);
       end
       // A missing write response cannot be matched any more, so writes stay
       // stopped until reset.
@@ -298,6 +285,8 @@ module pbm_write_table
       claimed_q    <= '0;
       claim_done_q <= '0;
       acked_q      <= '0;
+      retired_q    <= '0;
+      decided_q    <= '0;
     end else if (clear_i) begin
       live_q <= '0;
     end else begin
@@ -312,6 +301,8 @@ module pbm_write_table
         claimed_q[tail_q]    <= 1'b0;
         claim_done_q[tail_q] <= 1'b0;
         acked_q[tail_q]      <= 1'b0;
+        retired_q[tail_q]    <= 1'b0;
+        decided_q[tail_q]    <= 1'b0;
       end
       if (append_valid_i) begin
         appended_q[append_index_i] <= append_ok_i;
@@ -333,8 +324,15 @@ module pbm_write_table
       if (claim_done_valid_i) begin
         claim_done_q[claim_done_index_i] <= 1'b1;
       end
-      if (retire_result_valid_i && retire_result_acked_i) begin
-        acked_q[head_q] <= 1'b1;
+      if (retire_pass) begin
+        retired_q[retire_q] <= 1'b1;
+      end
+      if (retire_skip) begin
+        decided_q[retire_q] <= 1'b1;
+      end
+      if (retire_result_valid_i) begin
+        decided_q[retire_result_index_i] <= 1'b1;
+        acked_q[retire_result_index_i]   <= retire_result_acked_i;
       end
       if (free_head) begin
         live_q[head_q] <= 1'b0;
@@ -373,13 +371,24 @@ module pbm_write_table
   // Assertions
   logic append_unknown;
   logic claim_invalid;
+  logic result_unexpected;
+  record_t retired_span;
+  record_t live_span;
 
   assign append_unknown = append_valid_i && (!live_q[append_index_i]
       || appended_q[append_index_i] || failed_q[append_index_i]);
   assign claim_invalid = claim_valid_i && (!live_q[claim_index_i] || !appended_q[claim_index_i]
       || claimed_q[claim_index_i] || acked_q[claim_index_i]);
 
+  assign result_unexpected = retire_result_valid_i && (!live_q[retire_result_index_i]
+      || !retired_q[retire_result_index_i] || decided_q[retire_result_index_i]);
+  assign retired_span = retire_q - head_q;
+  assign live_span = tail_q - head_q;
+
   `PBM_ASSERT(count_range_a, count_q <= FULL)
+  `PBM_ASSERT(retire_range_a, count_q == FULL || retired_span <= live_span)
+  `PBM_ASSERT_NEVER(result_unexpected_a, result_unexpected)
+  `PBM_ASSERT_NEVER(free_undecided_a, free_head && !decided_q[head_q])
   `PBM_ASSERT_NEVER(alloc_full_a, alloc_valid_i && !alloc_ready_o)
   `PBM_ASSERT_NEVER(append_order_a, append_valid_i && append_index_i != resolve_q)
   `PBM_ASSERT_NEVER(append_unknown_a, append_unknown)
@@ -393,8 +402,9 @@ module pbm_write_table
   `PBM_ASSERT(issued_range_a, issued_count <= count_q)
   `PBM_ASSERT_NEVER(response_unissued_a, write_rsp_valid_i && !issued_valid)
   `PBM_ASSERT_NEVER(release_claimed_a, release_valid_o && claimed_q[head_q])
-  `PBM_ASSERT_NEVER(retire_claimed_a,
-                    retire_result_valid_i && retire_result_acked_i && claimed_q[head_q])
+  `PBM_ASSERT_NEVER(
+      retire_claimed_a,
+      retire_result_valid_i && retire_result_acked_i && claimed_q[retire_result_index_i])
   `PBM_ASSERT_NEVER(free_unfinished_a,
                     free_head && !failed_q[head_q] && claimed_q[head_q] && !claim_done_q[head_q])
   `PBM_ASSERT_NEVER(issue_stalled_ack_a, write_cmd_valid_o && passed_q[issue_q])
