@@ -102,8 +102,6 @@ class PbmEnv:
         self.m_ready = True
         self.ready_run = STALL_GRACE
         self.waiting_valid = True
-        self.valid_seen = False
-        self.hold_requests = False
         self.aborted = False
         self.response_ready_low = 0
         self.first_response_ready_low = None
@@ -281,7 +279,7 @@ class PbmEnv:
         return self.shim.is_poisoned(cell)
 
     def problem(self, cycle, queue, expected, seen):
-        self.scoreboard.fail("environment", cycle, queue, expected, seen)
+        self.scoreboard.fail("environment", cycle, queue, expected, seen, force=True)
 
     # Per-cycle port driver and monitor
     async def _port_loop(self):
@@ -372,7 +370,7 @@ class PbmEnv:
                 self.s_valid = True
         if not self.deq_valid:
             queue = None
-            if traffic is not None and not self.hold_requests:
+            if traffic is not None:
                 self.available.advance(cycle)
                 queue = traffic.departure(cycle, self.available)
             if queue is None:
@@ -592,8 +590,12 @@ class PbmEnv:
                 value = await self.read_register(REG_QUEUE_OCCUPANCY + 4 * queue)
                 if value:
                     self.problem(self.cycle, queue, "QUEUE_OCCUPANCY 0 after draining", f"{value}")
+        for cycle, text in self.shim.model_late:
+            self.scoreboard.fail("testbench memory model late", cycle, None,
+                                 "every read within its deadline", text, force=True)
         for cycle, text in self.shim.violations:
-            self.scoreboard.fail("memory contract", cycle, None, "manager keeps the contract", text)
+            self.scoreboard.fail("memory contract", cycle, None, "manager keeps the contract", text,
+                                 force=True)
         for name, (begin, end) in self.first_loss.items():
             # Put the first loss ahead of the output mismatches that follow from it
             self.scoreboard.failure_count += 1
@@ -603,11 +605,11 @@ class PbmEnv:
         if self.response_ready_low:
             self.scoreboard.fail("RREADY/BREADY low", self.first_response_ready_low, None,
                                  "RREADY and BREADY high outside reset",
-                                 f"low in {self.response_ready_low} cycles")
+                                 f"low in {self.response_ready_low} cycles", force=True)
         if self.stall_cycles:
             self.scoreboard.fail("deq_ready low", self.first_stall, None,
                                  f"deq_ready high while TREADY was high for {STALL_GRACE} cycles",
-                                 f"{self.stall_cycles} low cycles")
+                                 f"{self.stall_cycles} low cycles", force=True)
         self.log.info(f"[{self.seed}] outputs {self.scoreboard.outputs}, real "
                       f"{self.scoreboard.real_outputs}, poisoned {self.scoreboard.poisoned_outputs}; "
                       f"{self.scoreboard.delay_summary()}")
@@ -623,8 +625,15 @@ class PbmEnv:
 
     def failure_text(self, headline):
         sb = self.scoreboard
-        lines = [f"[{self.seed}] {headline}: {sb.failure_count} failures"]
-        lines += [failure.line(self.seed) for failure in sb.failures[:40]]
+        kinds = {}
+        for failure in sb.failures:
+            kinds.setdefault(failure.kind, []).append(failure)
+        summary = ", ".join(f"{kind} {len(group)}" for kind, group in kinds.items())
+        lines = [f"[{self.seed}] {headline}: {sb.failure_count} failures ({summary})"]
+        lines += [failure.line(self.seed) for failure in sb.failures[:30]]
+        # Show the first of every kind that the list above cut off
+        shown = set(id(failure) for failure in sb.failures[:30])
+        lines += [group[0].line(self.seed) for group in kinds.values() if id(group[0]) not in shown]
         text = "\n".join(lines)
         path = os.environ.get("PBM_FAILURE_LOG")
         if path:
@@ -667,7 +676,7 @@ async def run_case(dut, seed, mode, pattern, run_cycles, fill=None, shim=None, t
         wrong = {d: n for d, n in env.scoreboard.delay_counts.items() if d != expected}
         if wrong:
             env.scoreboard.fail("fixed delay", env.cycle, None, f"every delay {expected}",
-                                f"other delays {dict(list(wrong.items())[:8])}")
+                                f"other delays {dict(list(wrong.items())[:8])}", force=True)
     if before_end is not None and not env.aborted:
         before_end(env)
     await env.check_end(drained=not env.aborted, counters=counters, skip=skip)

@@ -1,6 +1,5 @@
 """DRAM model: cocotbext-axi memory behind a latency, reorder and fault shim."""
 
-import heapq
 from collections import deque
 from dataclasses import dataclass
 
@@ -37,7 +36,7 @@ class ShimConfig:
 
 class ReadBurst:
     __slots__ = ("id", "address", "beats", "sent", "arrival", "target", "deadline",
-                 "sequence", "resp", "beat_resp", "limit")
+                 "sequence", "resp", "beat_resp", "limit", "eager_finish")
 
     def __init__(self, burst_id, address, beats, arrival, target, sequence):
         self.id = burst_id
@@ -51,6 +50,7 @@ class ReadBurst:
         self.resp = RESP_OKAY
         self.beat_resp = {}
         self.limit = beats
+        self.eager_finish = None
 
     @property
     def remaining(self):
@@ -69,9 +69,10 @@ class ReadScheduler:
     earliest-deadline-first schedule miss a deadline.
     """
 
-    def __init__(self, interleave=False, rng=None):
+    def __init__(self, interleave=False, rng=None, margin=0):
         self.interleave = interleave
         self.rng = rng
+        self.margin = margin
         self.bursts = []
         self.current = None
         self.missed = []
@@ -97,13 +98,15 @@ class ReadScheduler:
         return result
 
     def _feasible(self, start, exclude=None):
-        """True when every burst but exclude can finish by its deadline from start on."""
+        """True when every burst but exclude can finish by its deadline less the margin from start on."""
+        # Keep a reserve only once bursts queue up, so a lone burst still goes at its target
+        margin = self.margin if len(self.bursts) > 1 else 0
         total = 0
         for burst in sorted(self.bursts, key=lambda b: (b.deadline, b.sequence)):
             if burst is exclude:
                 continue
             total += burst.remaining
-            if start + total - 1 > burst.deadline:
+            if start + total - 1 > burst.deadline - margin:
                 return False
         return True
 
@@ -143,7 +146,7 @@ class ReadScheduler:
             self.bursts.remove(burst)
             self.current = None
             if sample > burst.deadline:
-                self.missed.append((burst.id, burst.arrival, sample))
+                self.missed.append(burst)
         else:
             self.current = burst
         return burst, index
@@ -297,7 +300,7 @@ class DramShim:
         self.page_poison = PagePoison()
         self.checker = ContractChecker(mode, dram_base, page_limit)
         self.mode = mode
-        self.reads = ReadScheduler(self.config.interleave, rng)
+        self.reads = ReadScheduler(self.config.interleave, rng, margin=4 * mode.block)
         self.read_ids = {}
         self.read_sequence = 0
         self.write_addresses = deque()
@@ -310,7 +313,13 @@ class DramShim:
         self.write_latency_step = 0
         self.read_count_total = 0
         self.dropped_ids = set()
+        self.model_late = []
         self.written_blocks = set()
+        self.read_latency_max = 0
+        self.reads_at_limit = 0
+        self.eager_free = 0
+        self.read_excess = 0
+        self.read_excess_cycle = None
         self.finished_sequence = -1
         self.in_reset = True
         self.unwritten_reads = 0
@@ -327,6 +336,7 @@ class DramShim:
     def configure(self, mode, dram_base=None, page_limit=None):
         self.mode = mode
         self.checker.mode = mode
+        self.reads.margin = 4 * mode.block
         if dram_base is not None:
             self.checker.dram_base = dram_base
         if page_limit is not None:
@@ -388,8 +398,10 @@ class DramShim:
         if len(self.reads) >= MAX_READS_OUTSTANDING:
             self.checker.violation(now, f"AR id {burst_id}: more than {MAX_READS_OUTSTANDING} reads")
         beats = length + 1
+        eager_finish = self.note_read_demand(now, beats)
         burst = ReadBurst(burst_id, address, beats, now, self.read_target(now, beats),
                           self.read_sequence)
+        burst.eager_finish = eager_finish
         self.read_sequence += 1
         poisoned_page = False
         if place is not None:
@@ -419,6 +431,20 @@ class DramShim:
             self.dropped_ids.add(burst_id)
             return
         self.reads.add(burst)
+
+    def note_read_demand(self, now, beats):
+        """Track how late even a memory that sends at once would be.
+
+        Deadlines follow arrival order, so sending every burst as soon as
+        possible in arrival order is the best any memory can do.
+        """
+        start = max(self.eager_free, now + PUSH_AHEAD)
+        self.eager_free = start + beats
+        excess = start + beats - 1 - (now + READ_LATENCY_MAX)
+        if excess > self.read_excess:
+            self.read_excess = excess
+            self.read_excess_cycle = now
+        return start + beats - 1
 
     def on_write_address(self, now, aw):
         burst_id = int(aw.awid)
@@ -529,9 +555,14 @@ class DramShim:
             if resp and place is not None:
                 self.page_poison.write_failed(place[0], generation, place[1])
             self.b_source.send_nowait(self.BTransaction(bid=0, bresp=resp))
-        for burst_id, arrival, sample_seen in self.reads.missed:
-            self.checker.violation(sample_seen, f"read id {burst_id} from cycle {arrival} "
-                                   "could not meet its deadline (read demand above one beat per cycle)")
+        for burst in self.reads.missed:
+            if burst.eager_finish is not None and burst.eager_finish > burst.deadline:
+                self.checker.violation(now, f"read id {burst.id} from cycle {burst.arrival}: "
+                                       "read demand above one beat per cycle, no memory meets "
+                                       "its deadline")
+            else:
+                self.model_late.append((now, f"read id {burst.id} from cycle {burst.arrival} "
+                                        "left after its deadline by the memory model's choice"))
         self.reads.missed.clear()
 
     def pending_unknown(self, sample):
@@ -559,6 +590,10 @@ class DramShim:
             self.counts["read_decerr"] += 1
         self.counts["read_beats"] += 1
         last = 1 if index == burst.beats - 1 else 0
+        if burst.sent == burst.limit:
+            latency = self.cycle() + PUSH_AHEAD - burst.arrival
+            self.read_latency_max = max(self.read_latency_max, latency)
+            self.reads_at_limit += latency == READ_LATENCY_MAX
         if last:
             if burst.sequence < self.finished_sequence:
                 self.counts["reordered_bursts"] += 1
@@ -569,6 +604,10 @@ class DramShim:
     # Reset
     def enter_reset(self):
         self.in_reset = True
+        # Discard requests sampled in the edge that entered reset
+        for sink in (self.ar_sink, self.aw_sink, self.w_sink):
+            while not sink.empty():
+                sink.recv_nowait()
         if self.config.replay_after_reset:
             # Keep driving what was in flight so it lands in the first cycles after reset
             for burst in list(self.reads.bursts):
@@ -599,4 +638,10 @@ class DramShim:
         return len(self.written_blocks - self.page_poison.read_blocks)
 
     def summary(self):
-        return ", ".join(f"{key} {value}" for key, value in self.counts.items() if value)
+        counts = ", ".join(f"{key} {value}" for key, value in self.counts.items() if value)
+        text = (f"{counts}; longest read {self.read_latency_max} cycles from AR to the last beat, "
+                f"{self.reads_at_limit} reads at exactly {READ_LATENCY_MAX}")
+        if self.read_excess:
+            text += (f"; read demand exceeded one beat per cycle by {self.read_excess} beats "
+                     f"(ARs up to cycle {self.read_excess_cycle})")
+        return text

@@ -48,9 +48,9 @@ class Scoreboard:
         self.delay_counts = {}
         self.late_outputs = 0
 
-    def fail(self, kind, cycle, queue, expected, seen, index=None):
+    def fail(self, kind, cycle, queue, expected, seen, index=None, force=False):
         self.failure_count += 1
-        if len(self.failures) < self.max_failures:
+        if force or len(self.failures) < self.max_failures:
             self.failures.append(Failure(kind, cycle, queue, expected, seen, index))
 
     def restart(self):
