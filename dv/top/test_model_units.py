@@ -447,3 +447,23 @@ def test_pause_bursts_share():
     pattern = pause_bursts(random.Random("pause-laurel"), 0.25)
     flags = [next(pattern) for _ in range(200000)]
     assert 0.2 < 1 - sum(flags) / len(flags) < 0.3
+
+
+def test_read_scheduler_margin_keeps_lone_bursts_at_the_limit():
+    bursts = [ReadBurst(k % 32, 0, 16, 300 * k, 300 * k + READ_LATENCY_MAX, k) for k in range(10)]
+    pairs = [ReadBurst((k + 10) % 32, 0, 16, 5000 + 200 * (k // 2) + k % 2,
+                       5000 + 200 * (k // 2) + k % 2 + READ_LATENCY_MAX, 10 + k) for k in range(10)]
+    scheduler = ReadScheduler(False, random.Random("margin-olive"), margin=64)
+    pending = bursts + pairs
+    last = {}
+    sample = 0
+    while pending or len(scheduler):
+        while pending and pending[0].arrival + 2 <= sample:
+            scheduler.add(pending.pop(0))
+        picked = scheduler.pick(sample)
+        if picked is not None and picked[1] == 15:
+            last[picked[0].sequence] = sample
+        sample += 1
+    assert all(last[b.sequence] - b.arrival == READ_LATENCY_MAX for b in bursts)
+    assert all(last[b.sequence] - b.arrival <= READ_LATENCY_MAX for b in pairs)
+    assert not scheduler.missed
