@@ -198,15 +198,19 @@ a message is valid.
      - tail writer to page_alloc
      - valid, ready
      - ``APPEND``: allocate the position of the queue's next DRAM block.
-       ``CONSUME``: take the queue's oldest block. ``POISON``: mark a page
-       poisoned from the given block on.
+       ``CONSUME``: take the queue's oldest block, which is then read from
+       DRAM by exactly one ``read_cmd``, in request order. ``CLAIM``: take the
+       queue's oldest block without a DRAM read, for a block whose cells are
+       sent from their retained tail copies. ``POISON``: mark a page poisoned
+       from the given block on.
    * - ``page_rsp``
      - page_alloc to tail writer
      - valid
-     - One response per ``APPEND`` or ``CONSUME``, in request order, with the
-       page and block. ``ok`` is low when an ``APPEND`` found no page; the
-       chain is then unchanged. A ``CONSUME`` response sets ``poison`` when
-       the block is at or after the page's first failed block.
+     - One response per ``APPEND``, ``CONSUME`` or ``CLAIM``, in request
+       order, with the page and block. ``ok`` is low when an ``APPEND`` found
+       no page, and the chain is then unchanged. A ``CONSUME`` or ``CLAIM``
+       response sets ``poison`` when the block is at or after the page's
+       first failed block.
    * - ``write_cmd``, ``write_beat``
      - tail writer to mem_port
      - valid, ready
@@ -235,6 +239,15 @@ a message is valid.
      - valid
      - One read beat for its reserved slot, with data, tag and poison (RRESP
        error, page poison, or a beat synthesized after the read deadline).
+   * - ``read_retired``
+     - mem_port to page_alloc
+     - count
+     - The number of ``read_cmd`` messages, counted in acceptance order, that
+       have completed together with every earlier one. A read is complete
+       when all its beats have landed, from R or synthesized after the
+       deadline. The count starts at zero after reset, wraps at 2^16 and
+       rises by at most one per cycle, in the cycle after the last beat of
+       the read lands or later.
    * - ``request``
      - lookahead to replenish
      - valid
@@ -372,6 +385,10 @@ copies that are written together.
      - page_alloc
      - 512 x 61
      - 1 write, 1 read, one request every other cycle
+   * - Release queue (page, read tag) (flops)
+     - page_alloc
+     - 128 x 31
+     - 1 push (release), 1 pop (return to the free list)
    * - Delay line (kind, queue)
      - lookahead
      - 4,096 x 12
@@ -526,6 +543,22 @@ drained page is released, and ``page_rsp`` is valid one cycle later, three
 cycles after acceptance. Pages come from a
 never-used counter, then from the free list through a 2-entry prefetch.
 
+A page released by a ``CONSUME`` or ``CLAIM`` can still have reads of its
+blocks pending, so it does not go to the free list at once. It waits in a
+128-entry release queue, tagged with the number of ``CONSUME`` requests
+accepted up to and including the one that released it. It moves to the
+prefetch, or to the list in a cycle with the link RAM write port free, once
+``read_retired`` has reached the tag (compared as a 16-bit difference).
+Requests wait while the queue has no room for the release of the request in
+the update stage, and while 2^15 counted reads are outstanding.
+``FREE_PAGES`` counts pages on the free list only, and pages in the queue
+count against ``PAGE_LIMIT``. A claimed block sent as ``CONSUME`` counts a
+read that never comes. To let such pages go, the count is brought level with
+``read_retired`` whenever the tail writer, head egress and memory port have
+reported idle in two consecutive cycles with no request in the allocator.
+Under traffic without such a pause, claims sent as ``CONSUME`` delay every
+later release, so the tail writer must send claims as ``CLAIM``.
+
 **Lookahead.** A request is classified in its acceptance cycle against the
 requestable flops, which count a commit at the end of its cycle. Each advance
 cycle moves the write pointer and reads the entry that leaves at the next
@@ -548,6 +581,13 @@ registered as it is taken. In the next cycle it is checked against its record
 and its slot is read from the landing table, and ``landing`` is valid two
 cycles after the R handshake. Beats missing after the read deadline are
 synthesized in cycles without an R beat.
+
+Reads retire in the order their commands were accepted. The read IDs enter a
+32-entry ring as commands are accepted, and a done flag is set for an ID as
+the last beat of its read is looked up. The ring head retires one cycle
+later at the earliest, one read per cycle, and ``read_retired`` counts the
+retired reads. A read record is taken again only after its read has retired,
+so an ID is never in the ring twice.
 
 **Head egress.**
 
@@ -759,7 +799,9 @@ until every unit reports that nothing is in flight for the queue. Third, a
 one-cycle ``flush_detach`` pulse clears the queue's counts in every unit and
 moves its tail and head lists onto reclaim chains. Fourth, the page allocator
 splices the queue's page chain onto the free list with one link write and
-refills its prefetch. Fifth, the flush ends. The tail reclaim walk returns
+refills its prefetch. The quiet report covers the queue's reads, so none of
+the chain's pages is still being read. Pages the queue released earlier
+belong to no chain and stay in the release queue. Fifth, the flush ends. The tail reclaim walk returns
 one slot per cycle. The head reclaim walk returns one slot per cycle, each
 only after it has landed. A real request of the flushed queue that leaves the
 delay line as a placeholder pops and frees its head slot as it leaves.

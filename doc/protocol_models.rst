@@ -368,18 +368,18 @@ Then send 15 cells to queue 5 in consecutive cycles while other queues keep
 transfers busy, and request all of them. Queue 5's 16 cells must leave in
 order of their tags, all with status OK.
 
-Page reused while a read of it is pending (fault in the microarchitecture)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Page reused while a read of it is pending (fault in the microarchitecture, fixed)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The plan does not say when a page returns to the free list. As built, the
-page allocator releases a page in the ``CONSUME`` of its last block or of
+The plan does not say when a page returns to the free list. The page
+allocator first released a page in the ``CONSUME`` of its last block or of
 the block that drains the chain, before the read of that block is issued.
-The released page goes to the prefetch, or to the head of the free list, and
-a writeback can take it at once and write the address that the read has not
-yet fetched. AXI does not order the write against the read, so the read can
-return the new data, and the cell leaves with another cell's data and status
-OK. Constant ``PAGE_RELEASE_AFTER_READS`` set to false releases at the
-``CONSUME``, as built.
+The released page went to the prefetch, or to the head of the free list, and
+a writeback could take it at once and write the address that the read had
+not yet fetched. AXI does not order the write against the read, so the read
+could return the new data, and the cell would leave with another cell's data
+and status OK. Constant ``PAGE_RELEASE_AFTER_READS`` set to false releases
+at the ``CONSUME``, as the allocator did before the fix.
 
 Trace (cell flow, shortest): queue 0 commits cells 0 to 3 and makes one
 request, which is granted. Cells 0 and 1 are written to page P block 0 and
@@ -393,11 +393,24 @@ first block still has a beat outstanding, with queue 1 taking the page.
 Pages come from the never-used counter before the free list, so the fault
 appears only after every page has been handed out once, about 32,768 block
 allocations after reset (under a millisecond at full load when each block
-drains its chain). Rule 6 above removes it. One way to build it is to
-carry a release mark with the ``BLOCK`` append (or after a claim's cells)
-and let ``pbm_mem_port`` return the page once every read issued before the
-mark has delivered its last beat. An assertion in ``pbm_mem_port`` that no
-AW address matches an outstanding or queued read would catch a regression.
+drains its chain). Rule 6 above removes it.
+
+The RTL now follows rule 6. ``pbm_mem_port`` counts retired reads on
+``read_retired``: a read retires once all its beats have landed, from R or
+synthesized after the deadline, and so has every read accepted before it.
+``pbm_page_alloc`` counts the ``CONSUME`` requests it accepts, each of which
+is followed by exactly one read in the same order, and a ``CLAIM`` counts
+nothing. A page that a ``CONSUME`` or ``CLAIM`` removes from its chain waits
+in a release queue, tagged with the ``CONSUME`` count after that request,
+and returns to the free list only once ``read_retired`` has reached the tag.
+Every read of the page's blocks was issued for a ``CONSUME`` at or before the
+one that released it, so all of them have completed by then. A claim sent
+as ``CONSUME`` makes the count too high, which holds every later release
+until the count is brought level the next time the read path is idle (see
+the microarchitecture). The flush splice is unchanged: it runs once the queue is
+quiet, so no read of its chain is pending, and released pages belong to no
+chain. The Murphi model keeps release after reads as its rule and does not
+model the count.
 
 Directed test: build the top level with ``PBM_NUM_PAGES`` of 8 and set
 ``LAZY_THRESHOLD`` to 0. First write back and read back 8 blocks on 8 queues

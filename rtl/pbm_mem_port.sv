@@ -66,6 +66,8 @@ module pbm_mem_port
     output logic     landing_valid_o,
     output landing_t landing_o,
 
+    output read_seq_t read_retired_o,
+
     input  flush_state_t flush_i,
     output logic         flush_quiet_o,
 
@@ -170,6 +172,7 @@ module pbm_mem_port
       .read_id_available_o(read_id_available_o),
       .landing_valid_o    (landing_valid_o),
       .landing_o          (landing_o),
+      .read_retired_o     (read_retired_o),
       .flush_queue_i      (flush_i.queue),
       .flush_quiet_o      (read_quiet),
       .events_o           (read_events),

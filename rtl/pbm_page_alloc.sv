@@ -19,6 +19,9 @@ module pbm_page_alloc
     output logic      page_rsp_valid_o,
     output page_rsp_t page_rsp_o,
 
+    input read_seq_t   read_retired_i,
+    input unit_flags_t unit_idle_i,
+
     output page_count_t free_pages_o,
     output logic        pages_exhausted_o,
 
@@ -35,6 +38,18 @@ module pbm_page_alloc
   localparam int unsigned PREFETCH_PAGES = 2;
   localparam int unsigned PREFETCH_COUNT_BITS = $clog2(PREFETCH_PAGES + 1);
   localparam page_count_t ALL_PAGES = page_count_t'(NUM_PAGES);
+
+  // Pages wait here for the reads of their blocks. A release comes with at
+  // most one request every other cycle, and the oldest read outstanding
+  // retires within about 230 cycles of its CONSUME (the latency path with
+  // its budgets, plus the read deadline and synthesized beats), so 128
+  // entries cover every release made meanwhile. Past that, requests wait.
+  localparam int unsigned RELEASE_ENTRIES = 128;
+  localparam int unsigned RELEASE_COUNT_BITS = $clog2(RELEASE_ENTRIES + 1);
+
+  // Tags are compared as signed differences, so no more than half the
+  // sequence space may be outstanding.
+  localparam read_seq_t READ_WINDOW = read_seq_t'(1) << (READ_SEQ_BITS - 1);
 
   typedef logic [PAGE_BLOCK_BITS:0] block_count_t;
 
@@ -55,13 +70,20 @@ module pbm_page_alloc
   } chain_t;
 
   typedef struct packed {
+    page_t     page;
+    read_seq_t tag;
+  } release_entry_t;
+
+  typedef struct packed {
     logic      valid;
     page_req_t req;
+    read_seq_t reads;
   } lookup_stage_t;
 
   typedef struct packed {
     logic      valid;
     page_req_t req;
+    read_seq_t reads;
     logic      live;
     chain_t    chain;
     logic      need_page;
@@ -78,97 +100,125 @@ module pbm_page_alloc
   } splice_step_e;
 
   // Request pipeline
-  logic                                    accept;
-  lookup_stage_t                           lookup_q;
-  update_stage_t                           update_q;
-  logic                                    init_valid_q;
-  queue_t                                  init_queue_q;
-  page_t                                   init_page_q;
-  logic                                    rsp_valid_q;
-  queue_t                                  rsp_queue_q;
-  page_rsp_t                               rsp_q;
+  logic                                     accept;
+  lookup_stage_t                            lookup_q;
+  update_stage_t                            update_q;
+  logic                                     init_valid_q;
+  queue_t                                   init_queue_q;
+  page_t                                    init_page_q;
+  logic                                     rsp_valid_q;
+  queue_t                                   rsp_queue_q;
+  page_rsp_t                                rsp_q;
 
   // Chain state
-  logic          [         MAX_QUEUES-1:0] live_d;
-  logic          [         MAX_QUEUES-1:0] live_q;
-  chain_t                                  state_ram;
-  logic                                    state_read;
-  queue_t                                  state_read_queue;
-  logic                                    state_write;
-  logic                                    state_last_valid_q;
-  queue_t                                  state_last_queue_q;
-  chain_t                                  state_last_q;
+  logic           [         MAX_QUEUES-1:0] live_d;
+  logic           [         MAX_QUEUES-1:0] live_q;
+  chain_t                                   state_ram;
+  logic                                     state_read;
+  queue_t                                   state_read_queue;
+  logic                                     state_write;
+  logic                                     state_last_valid_q;
+  queue_t                                   state_last_queue_q;
+  chain_t                                   state_last_q;
 
   // Lookup stage
-  chain_t                                  chain;
-  logic                                    chain_live;
-  logic                                    need_page;
-  logic                                    below_limit;
-  logic                                    page_source;
-  logic                                    allocate;
-  page_t                                   new_page;
-  logic                                    lookup_link_read;
-  page_t                                   lookup_link_page;
-  page_count_t                             page_limit;
+  chain_t                                   chain;
+  logic                                     chain_live;
+  logic                                     need_page;
+  logic                                     below_limit;
+  logic                                     page_source;
+  logic                                     allocate;
+  page_t                                    new_page;
+  logic                                     lookup_link_read;
+  page_t                                    lookup_link_page;
+  page_count_t                              page_limit;
 
   // Update stage
-  page_link_t                              link_word;
-  block_count_t                            next_block;
-  logic                                    drained;
-  logic                                    page_done;
-  logic                                    release_page;
-  logic                                    release_to_prefetch;
-  logic                                    release_to_list;
-  logic                                    append_ok;
-  logic                                    append_link;
-  chain_t                                  chain_next;
-  page_block_t                             poison_block;
+  page_link_t                               link_word;
+  block_count_t                             next_block;
+  logic                                     drained;
+  logic                                     page_done;
+  logic                                     take_block;
+  logic                                     release_page;
+  logic                                     append_ok;
+  logic                                     append_link;
+  chain_t                                   chain_next;
+  page_block_t                              poison_block;
 
   // Link RAM ports
-  logic                                    link_read;
-  page_t                                   link_read_page;
-  page_link_t                              link_ram;
-  logic                                    link_write;
-  page_t                                   link_write_page;
-  page_link_t                              link_write_data;
-  logic                                    link_hit_q;
-  page_link_t                              link_hit_word_q;
+  logic                                     link_read;
+  page_t                                    link_read_page;
+  page_link_t                               link_ram;
+  logic                                     link_write;
+  page_t                                    link_write_page;
+  page_link_t                               link_write_data;
+  logic                                     link_hit_q;
+  page_link_t                               link_hit_word_q;
 
   // Free pages
-  page_count_t                             never_used_d;
-  page_count_t                             never_used_q;
-  logic                                    fresh;
-  page_t                                   free_head_d;
-  page_t                                   free_head_q;
-  page_count_t                             list_count_d;
-  page_count_t                             list_count_q;
-  page_count_t                             in_use_d;
-  page_count_t                             in_use_q;
-  logic                                    refill;
-  logic                                    refill_pending_q;
-  logic                                    prefetch_push;
-  page_t                                   prefetch_push_page;
-  logic                                    prefetch_ready;
-  logic                                    prefetch_valid;
-  page_t                                   prefetch_page;
-  logic          [PREFETCH_COUNT_BITS-1:0] prefetch_count;
-  logic                                    exhausted_q;
-  page_count_t                             free_pages_q;
+  page_count_t                              never_used_d;
+  page_count_t                              never_used_q;
+  logic                                     fresh;
+  page_t                                    free_head_d;
+  page_t                                    free_head_q;
+  page_count_t                              list_count_d;
+  page_count_t                              list_count_q;
+  page_count_t                              in_use_d;
+  page_count_t                              in_use_q;
+  logic                                     refill;
+  logic                                     refill_pending_q;
+  logic                                     prefetch_push;
+  page_t                                    prefetch_push_page;
+  logic                                     prefetch_ready;
+  logic                                     prefetch_valid;
+  page_t                                    prefetch_page;
+  logic           [PREFETCH_COUNT_BITS-1:0] prefetch_count;
+  logic                                     exhausted_q;
+  page_count_t                              free_pages_q;
+  page_count_t                              pages_taken;
+
+  // Release queue
+  logic                                     read_consume;
+  read_seq_t                                read_issued_d;
+  read_seq_t                                read_issued_q;
+  read_seq_t                                read_offset_q;
+  read_seq_t                                read_done;
+  read_seq_t                                reads_open;
+  logic                                     read_path_quiet;
+  logic                                     read_path_quiet_q;
+  logic                                     release_room;
+  release_entry_t                           release_push;
+  logic                                     release_valid;
+  release_entry_t                           release_head;
+  read_seq_t                                release_wait;
+  logic                                     release_reached;
+  logic                                     release_ready;
+  logic           [ RELEASE_COUNT_BITS-1:0] release_count;
+  logic                                     link_write_busy;
+  logic                                     recycle_ok;
+  logic                                     recycle;
+  logic                                     recycle_to_prefetch;
+  logic                                     recycle_to_list;
 
   // Flush
-  splice_step_e                            splice_d;
-  splice_step_e                            splice_q;
-  logic                                    splice_start;
-  logic                                    splice_done;
-  logic                                    splice_write;
-  logic                                    flush_idle;
-  logic                                    queue_busy;
+  splice_step_e                             splice_d;
+  splice_step_e                             splice_q;
+  logic                                     splice_start;
+  logic                                     splice_done;
+  logic                                     splice_write;
+  logic                                     flush_idle;
+  logic                                     queue_busy;
 
   // Accept a request
   // Requests are taken at most every other cycle, which leaves each one two
   // link RAM cycles and keeps the chain RAM read-modify-write to one stage.
-  assign page_req_ready_o = !lookup_q.valid && (splice_q == SPLICE_IDLE) && !splice_start;
+  // A request also waits for room in the release queue, counting the one
+  // that the request in the update stage may take, and for the read window.
+  assign page_req_ready_o = !lookup_q.valid && (splice_q == SPLICE_IDLE) && !splice_start
+      && release_room && !reads_open[READ_SEQ_BITS-1];
   assign accept = page_req_valid_i && page_req_ready_o;
+  assign read_consume = accept && (page_req_i.op == PAGE_OP_CONSUME);
+  assign read_issued_d = read_issued_q + read_seq_t'(read_consume);
 
   assign state_read = accept || (splice_q == SPLICE_READ);
   assign state_read_queue = accept ? page_req_i.queue : flush_o.queue;
@@ -181,8 +231,10 @@ module pbm_page_alloc
   assign chain_live = live_q[lookup_q.req.queue];
   assign need_page = !chain_live || (chain.tail_block == cfg_i.mode_cfg.page_blocks);
 
+  // Pages on chains and pages waiting for reads are both taken
   assign page_limit = (cfg_i.page_limit > ALL_PAGES) ? ALL_PAGES : cfg_i.page_limit;
-  assign below_limit = in_use_q < page_limit;
+  assign pages_taken = in_use_q + page_count_t'(release_count);
+  assign below_limit = pages_taken < page_limit;
   assign fresh = never_used_q != ALL_PAGES;
   assign page_source = fresh || prefetch_valid;
   assign allocate = lookup_q.valid && (lookup_q.req.op == PAGE_OP_APPEND) && need_page
@@ -198,7 +250,7 @@ module pbm_page_alloc
           lookup_link_read = allocate && chain_live;
           lookup_link_page = chain.tail_page;
         end
-        PAGE_OP_CONSUME: begin
+        PAGE_OP_CONSUME, PAGE_OP_CLAIM: begin
           lookup_link_read = chain_live;
           lookup_link_page = chain.head_page;
         end
@@ -215,6 +267,7 @@ module pbm_page_alloc
   // written word is taken from flops instead.
   assign link_word = link_hit_q ? link_hit_word_q : link_ram;
 
+  assign take_block = (update_q.req.op == PAGE_OP_CONSUME) || (update_q.req.op == PAGE_OP_CLAIM);
   assign next_block = {1'b0, update_q.chain.head_block} + 1'b1;
   assign drained = (update_q.chain.head_page == update_q.chain.tail_page)
       && (next_block == update_q.chain.tail_block);
@@ -246,7 +299,7 @@ module pbm_page_alloc
             chain_next.tail_block = update_q.chain.tail_block + 1'b1;
           end
         end
-        PAGE_OP_CONSUME: begin
+        PAGE_OP_CONSUME, PAGE_OP_CLAIM: begin
           release_page = update_q.live && (drained || page_done);
           state_write  = update_q.live && !drained;
           if (page_done) begin
@@ -262,11 +315,6 @@ module pbm_page_alloc
       endcase
     end
   end
-
-  // Released pages go straight to the prefetch while it has room, and only
-  // otherwise onto the list, so the list is never touched twice in a cycle.
-  assign release_to_prefetch = release_page && prefetch_ready;
-  assign release_to_list = release_page && !prefetch_ready;
 
   // Answer the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +353,7 @@ module pbm_page_alloc
     if (update_q.valid && (update_q.req.op == PAGE_OP_APPEND) && append_ok) begin
       live_d[update_q.req.queue] = 1'b1;
     end
-    if (update_q.valid && (update_q.req.op == PAGE_OP_CONSUME) && drained) begin
+    if (update_q.valid && take_block && drained) begin
       live_d[update_q.req.queue] = 1'b0;
     end
     if (splice_write) begin
@@ -329,15 +377,66 @@ module pbm_page_alloc
       .read_data_o (state_ram)
   );
 
+  // Count read consumes
+  // Every CONSUME is followed by exactly one DRAM read, issued in request
+  // order, so the memory port's count of retired reads tells which of them
+  // are done. A CLAIM reads nothing and is not counted.
+  // A claim sent as CONSUME counts a read that never comes. Once the read
+  // path has been idle for two cycles, every count not yet retired is such a
+  // claim and is added to the offset. Two cycles cover units whose idle flag
+  // is registered as well as those whose flag is not.
+  assign read_path_quiet = unit_idle_i.tail_writer && unit_idle_i.head_egress
+      && unit_idle_i.mem_port && !lookup_q.valid && !update_q.valid && !rsp_valid_q;
+  assign read_done = read_retired_i + read_offset_q;
+  assign reads_open = read_issued_q - read_done;
+  assign release_wait = read_done - release_head.tag;
+
+  // Queue released pages
+  // A page leaves its chain at the CONSUME or CLAIM that empties it, before
+  // the reads of its blocks are done. It waits, tagged with the read count
+  // after that request, until the memory port has retired as many reads.
+  assign release_room = 32'(release_count) + 32'(update_q.valid && take_block) < RELEASE_ENTRIES;
+  assign release_push.page = update_q.chain.head_page;
+  assign release_push.tag = update_q.reads;
+
+  pbm_fifo #(
+      .T    (release_entry_t),
+      .DEPTH(RELEASE_ENTRIES)
+  ) u_release (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(release_page && !clear_i),
+      .push_ready_o(release_ready),
+      .push_data_i (release_push),
+      .pop_valid_o (release_valid),
+      .pop_ready_i (recycle),
+      .pop_data_o  (release_head),
+      .count_o     (release_count)
+  );
+
+  // Return waiting pages to the free list
+  // A page whose reads are done goes to the prefetch while it has room, and
+  // otherwise onto the list in a cycle with the link RAM write port free.
+  // Neither touches the list head that a refill or the splice is using.
+  assign release_reached = !release_wait[READ_SEQ_BITS-1];
+  assign link_write_busy = (update_q.valid && (update_q.req.op == PAGE_OP_APPEND) && append_link)
+      || (update_q.valid && (update_q.req.op == PAGE_OP_POISON)) || init_valid_q;
+  assign recycle_ok = release_valid && release_reached && (splice_q != SPLICE_READ)
+      && (splice_q != SPLICE_WRITE) && !clear_i;
+  assign recycle_to_prefetch = recycle_ok && prefetch_ready;
+  assign recycle_to_list = recycle_ok && !prefetch_ready && !link_write_busy && !refill_pending_q;
+  assign recycle = recycle_to_prefetch || recycle_to_list;
+
   // Refill the prefetch from the list
   // A refill pops the list head and reads its link to find the next one. It
-  // takes a cycle in which no request reads the link RAM, no released page is
-  // pushed and no refill is pending, so the list head it reads is always in
+  // takes a cycle in which no request reads the link RAM, no waiting page is
+  // returned and no refill is pending, so the list head it reads is always in
   // flops.
-  assign refill = (list_count_q != '0) && prefetch_ready && !lookup_link_read && !release_page
+  assign refill = (list_count_q != '0) && prefetch_ready && !lookup_link_read && !recycle
       && !refill_pending_q && (splice_q != SPLICE_READ) && (splice_q != SPLICE_WRITE) && !clear_i;
-  assign prefetch_push = (refill || release_to_prefetch) && !clear_i;
-  assign prefetch_push_page = release_to_prefetch ? update_q.chain.head_page : free_head_q;
+  assign prefetch_push = (refill || recycle_to_prefetch) && !clear_i;
+  assign prefetch_push_page = recycle_to_prefetch ? release_head.page : free_head_q;
 
   pbm_fifo #(
       .T    (page_t),
@@ -358,8 +457,9 @@ module pbm_page_alloc
   // Drive the link RAM
   // Request lookups and refills share the read port. Writes come from the
   // update stage, from the clear of a newly allocated page's word one cycle
-  // later, which removes any poison left from its last use, and from the
-  // splice, which runs only with the request pipeline empty.
+  // later, which removes any poison left from its last use, from the
+  // splice, which runs only with the request pipeline empty, and from a
+  // waiting page returned to the list.
   assign link_read = lookup_link_read || refill;
   assign link_read_page = lookup_link_read ? lookup_link_page : free_head_q;
 
@@ -379,10 +479,6 @@ module pbm_page_alloc
       link_write = 1'b1;
       link_write_page = update_q.req.page;
       link_write_data = '{next: link_word.next, poisoned: 1'b1, first_bad: poison_block};
-    end else if (release_to_list) begin
-      link_write = 1'b1;
-      link_write_page = update_q.chain.head_page;
-      link_write_data = '{next: free_head_q, poisoned: 1'b0, first_bad: '0};
     end else if (init_valid_q) begin
       link_write = 1'b1;
       link_write_page = init_page_q;
@@ -390,6 +486,10 @@ module pbm_page_alloc
     end else if (splice_write && live_q[flush_o.queue]) begin
       link_write = 1'b1;
       link_write_page = state_ram.tail_page;
+      link_write_data = '{next: free_head_q, poisoned: 1'b0, first_bad: '0};
+    end else if (recycle_to_list) begin
+      link_write = 1'b1;
+      link_write_page = release_head.page;
       link_write_data = '{next: free_head_q, poisoned: 1'b0, first_bad: '0};
     end
   end
@@ -422,8 +522,8 @@ module pbm_page_alloc
     if (release_page) begin
       in_use_d = in_use_d - 1'b1;
     end
-    if (release_to_list) begin
-      free_head_d  = update_q.chain.head_page;
+    if (recycle_to_list) begin
+      free_head_d  = release_head.page;
       list_count_d = list_count_d + 1'b1;
     end
     if (refill) begin
@@ -528,15 +628,20 @@ module pbm_page_alloc
       splice_q           <= SPLICE_IDLE;
       exhausted_q        <= 1'b0;
       free_pages_q       <= ALL_PAGES;
+      read_issued_q      <= '0;
+      read_offset_q      <= '0;
+      read_path_quiet_q  <= 1'b0;
     end else begin
       // Advance the request pipeline
       lookup_q.valid <= accept && !clear_i;
       if (accept) begin
-        lookup_q.req <= page_req_i;
+        lookup_q.req   <= page_req_i;
+        lookup_q.reads <= read_issued_d;
       end
       update_q.valid <= lookup_q.valid && !clear_i;
       if (lookup_q.valid) begin
         update_q.req       <= lookup_q.req;
+        update_q.reads     <= lookup_q.reads;
         update_q.live      <= chain_live;
         update_q.chain     <= chain;
         update_q.need_page <= need_page;
@@ -563,14 +668,19 @@ module pbm_page_alloc
         link_hit_word_q <= link_write_data;
       end
 
-      never_used_q     <= never_used_d;
-      free_head_q      <= free_head_d;
-      list_count_q     <= list_count_d;
-      in_use_q         <= in_use_d;
-      refill_pending_q <= refill;
-      splice_q         <= splice_d;
-      exhausted_q      <= in_use_q >= page_limit;
-      free_pages_q     <= ALL_PAGES - in_use_q;
+      never_used_q      <= never_used_d;
+      free_head_q       <= free_head_d;
+      list_count_q      <= list_count_d;
+      in_use_q          <= in_use_d;
+      refill_pending_q  <= refill;
+      splice_q          <= splice_d;
+      read_issued_q     <= read_issued_d;
+      read_path_quiet_q <= read_path_quiet;
+      if (read_path_quiet && read_path_quiet_q) begin
+        read_offset_q <= read_issued_q - read_retired_i;
+      end
+      exhausted_q  <= pages_taken >= page_limit;
+      free_pages_q <= ALL_PAGES - pages_taken;
     end
   end
 
@@ -579,11 +689,16 @@ module pbm_page_alloc
 
   // Report idle
   assign idle_o = !lookup_q.valid && !update_q.valid && !init_valid_q && !rsp_valid_q
-      && !refill_pending_q && (splice_q == SPLICE_IDLE) && flush_idle;
+      && !refill_pending_q && !release_valid && (splice_q == SPLICE_IDLE) && flush_idle;
 
-  // Unused configuration
+  // Unused configuration and idle flags
   pbm_cfg_t unused_cfg;
+  unit_flags_t unused_idle;
+  logic unused_release_ready;
+
   assign unused_cfg = cfg_i;
+  assign unused_idle = unit_idle_i;
+  assign unused_release_ready = release_ready;
 
   // Assertions
   `PBM_ASSERT_KNOWN(req_valid_known_a, page_req_valid_i)
@@ -601,14 +716,14 @@ module pbm_page_alloc
   logic tail_past_page;
 
   assign update_append = update_q.valid && (update_q.req.op == PAGE_OP_APPEND);
-  assign update_consume = update_q.valid && (update_q.req.op == PAGE_OP_CONSUME);
+  assign update_consume = update_q.valid && take_block;
   assign update_poison = update_q.valid && (update_q.req.op == PAGE_OP_POISON);
-  assign update_writes_link = (update_append && append_link) || update_poison || release_to_list;
+  assign update_writes_link = (update_append && append_link) || update_poison;
   assign tail_past_page = 32'(update_q.chain.tail_block) > 32'(cfg_i.mode_cfg.page_blocks);
   assign pages_free = 32'(ALL_PAGES - never_used_q) + 32'(list_count_q) + 32'(prefetch_count);
 
   always_ff @(posedge clk_i) begin
-    limit_reached_q <= in_use_q >= page_limit;
+    limit_reached_q <= pages_taken >= page_limit;
   end
 
   // Track which queue owns each page
@@ -621,6 +736,15 @@ module pbm_page_alloc
   logic poison_free;
   logic splice_miscount;
 
+  // Track which pages wait in the release queue
+  logic page_waiting_q[NUM_PAGES];
+  logic release_twice;
+  logic recycle_idle;
+  logic alloc_waiting;
+  logic splice_waiting;
+  logic splice_chain_waiting_q;
+  read_seq_t release_step;
+
   assign alloc_owned = allocate && (page_owner_q[new_page] >= 0);
   assign release_foreign = release_page
       && (page_owner_q[update_q.chain.head_page] != 32'(update_q.req.queue));
@@ -631,6 +755,43 @@ module pbm_page_alloc
   assign poison_free = update_poison && (page_owner_q[update_q.req.page] < 0);
   assign splice_miscount = splice_write
       && (queue_pages_q[flush_o.queue] != (live_q[flush_o.queue] ? 32'(state_ram.pages) : 0));
+  assign release_step = update_q.reads - release_head.tag;
+  assign release_twice = release_page && !clear_i && page_waiting_q[update_q.chain.head_page];
+  assign recycle_idle = recycle && !page_waiting_q[release_head.page];
+  assign alloc_waiting = allocate && page_waiting_q[new_page];
+  assign splice_waiting = splice_write && live_q[flush_o.queue]
+      && (page_waiting_q[state_ram.head_page] || page_waiting_q[state_ram.tail_page]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int page = 0; page < NUM_PAGES; page++) begin
+        page_waiting_q[page] <= 1'b0;
+      end
+      splice_chain_waiting_q <= 1'b0;
+    end else if (clear_i) begin
+      for (int page = 0; page < NUM_PAGES; page++) begin
+        page_waiting_q[page] <= 1'b0;
+      end
+      splice_chain_waiting_q <= 1'b0;
+    end else begin
+      if (release_page) begin
+        page_waiting_q[update_q.chain.head_page] <= 1'b1;
+      end
+      if (recycle) begin
+        page_waiting_q[release_head.page] <= 1'b0;
+      end
+
+      // Check every page the splice frees against the queue
+      splice_chain_waiting_q <= 1'b0;
+      if (splice_write) begin
+        for (int page = 0; page < NUM_PAGES; page++) begin
+          if ((page_owner_q[page] == 32'(flush_o.queue)) && page_waiting_q[page]) begin
+            splice_chain_waiting_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -673,6 +834,21 @@ module pbm_page_alloc
   `PBM_ASSERT_NEVER(append_foreign_a, append_foreign)
   `PBM_ASSERT_NEVER(poison_free_a, poison_free)
   `PBM_ASSERT_NEVER(splice_count_a, splice_miscount)
+  `PBM_ASSERT_NEVER(release_twice_a, release_twice)
+  `PBM_ASSERT_NEVER(recycle_idle_a, recycle_idle)
+  `PBM_ASSERT_NEVER(alloc_waiting_a, alloc_waiting)
+  `PBM_ASSERT_NEVER(splice_waiting_a, splice_waiting)
+  `PBM_ASSERT_NEVER(splice_chain_waiting_a, splice_chain_waiting_q)
+
+  `PBM_ASSERT_NEVER(release_overflow_a, release_page && !clear_i && !release_ready)
+  `PBM_ASSERT_NEVER(release_tags_ordered_a,
+                    release_page && release_valid && !clear_i && release_step[READ_SEQ_BITS-1])
+  `PBM_ASSERT(reads_window_a, 32'(reads_open) <= 32'(READ_WINDOW))
+  `PBM_ASSERT_NEVER(recycle_early_a, recycle && !release_reached)
+  `PBM_ASSERT_NEVER(recycle_link_clash_a,
+                    recycle_to_list && (update_writes_link || init_valid_q || splice_write))
+  `PBM_ASSERT_NEVER(recycle_refill_clash_a, recycle && refill)
+  `PBM_ASSERT_KNOWN(read_retired_known_a, read_retired_i)
 
   `PBM_ASSERT_NEVER(consume_empty_a, update_consume && !update_q.live)
   `PBM_ASSERT_NEVER(append_refused_a,
@@ -680,14 +856,14 @@ module pbm_page_alloc
   `PBM_ASSERT_NEVER(poison_block_range_a,
                     update_poison && (32'(update_q.req.block) >= 32'(cfg_i.mode_cfg.page_blocks)))
   `PBM_ASSERT_NEVER(link_read_clash_a, lookup_link_read && refill)
-  `PBM_ASSERT_NEVER(list_head_pending_a, refill_pending_q && (release_to_list || splice_write))
+  `PBM_ASSERT_NEVER(list_head_pending_a, refill_pending_q && (recycle_to_list || splice_write))
   `PBM_ASSERT_NEVER(link_word_clash_a,
                     refill_pending_q && update_q.valid && (!update_append || append_link))
   `PBM_ASSERT_NEVER(link_write_clash_a, init_valid_q && update_writes_link)
   `PBM_ASSERT_NEVER(splice_write_clash_a, splice_write && (update_q.valid || init_valid_q))
   `PBM_ASSERT_NEVER(request_during_splice_a, accept && (splice_q != SPLICE_IDLE))
   `PBM_ASSERT(in_use_range_a, in_use_q <= ALL_PAGES)
-  `PBM_ASSERT(pages_conserved_a, 32'(in_use_q) + pages_free == NUM_PAGES)
+  `PBM_ASSERT(pages_conserved_a, 32'(in_use_q) + 32'(release_count) + pages_free == NUM_PAGES)
   `PBM_ASSERT_NEVER(tail_block_range_a, update_q.valid && update_q.live && tail_past_page)
 `endif
 

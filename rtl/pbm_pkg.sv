@@ -53,6 +53,7 @@ package pbm_pkg;
   localparam int unsigned READ_IDS = 1 << AXI_ID_BITS;
   localparam int unsigned WRITE_RECORDS = 32;
   localparam int unsigned WRITE_INDEX_BITS = $clog2(WRITE_RECORDS);
+  localparam int unsigned READ_SEQ_BITS = 16;
   localparam int unsigned DRAM_SPAN_BITS = 31;
   localparam int unsigned DRAM_BASE_BITS = AXI_ADDR_BITS - DRAM_SPAN_BITS;
   localparam logic [2:0] AXI_SIZE_CELL = 3'd7;
@@ -91,6 +92,7 @@ package pbm_pkg;
   typedef logic [CELL_BITS-1:0] cell_data_t;
   typedef logic [TAG_BITS-1:0] tag_t;
   typedef logic [AXI_ID_BITS-1:0] axi_id_t;
+  typedef logic [READ_SEQ_BITS-1:0] read_seq_t;
   typedef logic [AXI_ADDR_BITS-1:0] axi_addr_t;
   typedef logic [DRAM_BASE_BITS-1:0] dram_base_t;
   typedef logic [COUNTER_BITS-1:0] counter_t;
@@ -99,7 +101,7 @@ package pbm_pkg;
   typedef enum logic [1:0] {
     MODE_LOOKAHEAD_512 = 2'd0,
     MODE_LOOKAHEAD_256 = 2'd1,
-    MODE_LOW_LATENCY = 2'd2
+    MODE_LOW_LATENCY   = 2'd2
   } mode_e;
 
   localparam int unsigned NUM_MODES = 3;
@@ -187,7 +189,7 @@ package pbm_pkg;
 
   // AXI responses
   typedef enum logic [1:0] {
-    RESP_OKAY = 2'b00,
+    RESP_OKAY   = 2'b00,
     RESP_EXOKAY = 2'b01,
     RESP_SLVERR = 2'b10,
     RESP_DECERR = 2'b11
@@ -196,7 +198,7 @@ package pbm_pkg;
   // Intake
   typedef struct packed {
     queue_t queue;
-    slot_t slot;
+    slot_t  slot;
   } commit_t;
 
   typedef enum logic [1:0] {
@@ -213,7 +215,7 @@ package pbm_pkg;
 
   // Tail RAM reads by the tail writer
   typedef enum logic {
-    TAIL_READ_POP = 1'b0,
+    TAIL_READ_POP  = 1'b0,
     TAIL_READ_SLOT = 1'b1
   } tail_read_mode_e;
 
@@ -233,9 +235,10 @@ package pbm_pkg;
 
   // Page chains
   typedef enum logic [1:0] {
-    PAGE_OP_APPEND = 2'd0,
+    PAGE_OP_APPEND  = 2'd0,
     PAGE_OP_CONSUME = 2'd1,
-    PAGE_OP_POISON = 2'd2
+    PAGE_OP_POISON  = 2'd2,
+    PAGE_OP_CLAIM   = 2'd3
   } page_op_e;
 
   typedef struct packed {
@@ -289,7 +292,7 @@ package pbm_pkg;
 
   // Ordered head appends
   typedef enum logic {
-    APPEND_CELL = 1'b0,
+    APPEND_CELL  = 1'b0,
     APPEND_BLOCK = 1'b1
   } append_kind_e;
 
@@ -324,7 +327,7 @@ package pbm_pkg;
 
   // Flush sequencing
   typedef struct packed {
-    logic active;
+    logic   active;
     queue_t queue;
   } flush_state_t;
 

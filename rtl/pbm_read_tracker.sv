@@ -37,6 +37,8 @@ module pbm_read_tracker
     output logic     landing_valid_o,
     output landing_t landing_o,
 
+    output read_seq_t read_retired_o,
+
     input  queue_t         flush_queue_i,
     output logic           flush_quiet_o,
     output memory_events_t events_o,
@@ -99,17 +101,9 @@ module pbm_read_tracker
   end
 
   // Data ready
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign m_axi_rready_o = ready_q;
+  // Responses are taken from the first cycle after reset, so one still in
+  // flight from before the reset is seen and counted as late.
+  assign m_axi_rready_o = rst_ni;
 
   // Records
   record_state_e state_q[READ_IDS];
@@ -126,6 +120,8 @@ module pbm_read_tracker
   logic [READ_IDS-1:0] closed_d;
 
   logic [READ_IDS-1:0] free;
+  logic [READ_IDS-1:0] available;
+  logic [READ_IDS-1:0] retiring_q;
   logic [READ_IDS-1:0] expired;
   logic [READ_IDS-1:0] pending;
   logic [READ_IDS-1:0] timing;
@@ -133,6 +129,7 @@ module pbm_read_tracker
   always_comb begin
     for (int unsigned i = 0; i < READ_IDS; i++) begin
       free[i] = state_q[i] == RECORD_FREE;
+      available[i] = free[i] && !retiring_q[i];
       expired[i] = state_q[i] == RECORD_EXPIRED;
       pending[i] = !(state_q[i] inside {RECORD_FREE, RECORD_HELD});
       timing[i] = state_q[i] inside {RECORD_SHOWN, RECORD_ACTIVE, RECORD_BROKEN};
@@ -140,12 +137,14 @@ module pbm_read_tracker
   end
 
   // Pick a free record
+  // A record is taken again only once its read has retired, so the
+  // retirement ring never holds an ID twice.
   axi_id_t alloc_id;
 
   always_comb begin
     alloc_id = '0;
     for (int i = READ_IDS - 1; i >= 0; i--) begin
-      if (free[i]) begin
+      if (available[i]) begin
         alloc_id = axi_id_t'(i);
       end
     end
@@ -159,7 +158,7 @@ module pbm_read_tracker
   logic [OFFSET_BITS-1:0] block_offset;
   logic [DRAM_SPAN_BITS-1:0] span;
 
-  assign read_id_available_o = !quarantine_i && (|free);
+  assign read_id_available_o = !quarantine_i && (|available);
   assign read_cmd_ready_o = read_id_available_o && address_push_ready;
   assign cmd_fire = read_cmd_valid_i && read_cmd_ready_o;
 
@@ -441,6 +440,74 @@ module pbm_read_tracker
   assign landing_o.tag = land_synth_q ? '0 : land_tag_q;
   assign landing_o.data = land_synth_q ? '0 : land_data_q;
 
+  // Retire reads in acceptance order
+  // A read completes with its last beat, from R or synthesized, in the cycle
+  // the beat is looked up. Completions come in any order, at most one per
+  // cycle. The ring head retires one cycle after its own completion at the
+  // earliest, so the retired count moves only after the last beat has landed.
+  localparam int unsigned RING_COUNT_BITS = $clog2(READ_IDS + 1);
+
+  logic complete;
+  axi_id_t complete_id;
+  logic [READ_IDS-1:0] done_q;
+  logic [READ_IDS-1:0] done_d;
+  logic [READ_IDS-1:0] retiring_d;
+  logic ring_ready;
+  logic ring_valid;
+  axi_id_t ring_head;
+  logic [RING_COUNT_BITS-1:0] ring_count;
+  logic retire;
+  read_seq_t retired_q;
+
+  assign complete = (r_keep && r_final) || (synth_go && synth_final);
+  assign complete_id = table_read_id;
+  assign retire = ring_valid && done_q[ring_head];
+
+  pbm_fifo #(
+      .T    (axi_id_t),
+      .DEPTH(READ_IDS)
+  ) u_retire_ring (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(cmd_fire),
+      .push_ready_o(ring_ready),
+      .push_data_i (alloc_id),
+      .pop_valid_o (ring_valid),
+      .pop_ready_i (retire),
+      .pop_data_o  (ring_head),
+      .count_o     (ring_count)
+  );
+
+  always_comb begin
+    done_d = done_q;
+    retiring_d = retiring_q;
+    if (retire) begin
+      done_d[ring_head] = 1'b0;
+      retiring_d[ring_head] = 1'b0;
+    end
+    if (complete) begin
+      done_d[complete_id] = 1'b1;
+    end
+    if (cmd_fire) begin
+      retiring_d[alloc_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q     <= '0;
+      retiring_q <= '0;
+      retired_q  <= '0;
+    end else begin
+      done_q     <= done_d;
+      retiring_q <= retiring_d;
+      retired_q  <= retired_q + read_seq_t'(retire);
+    end
+  end
+
+  assign read_retired_o = retired_q;
+
   // Events
   always_comb begin
     events_o = '0;
@@ -467,7 +534,7 @@ module pbm_read_tracker
 
   assign queue_busy = (|queue_match) || (read_cmd_valid_i && (read_cmd_i.queue == flush_queue_i));
   assign idle_d = !(|pending) && !address_pop_valid && !r_valid_q && !land_valid_q &&
-      !read_cmd_valid_i;
+      !read_cmd_valid_i && !ring_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -485,13 +552,20 @@ module pbm_read_tracker
   // Assertion helpers
   logic [READ_IDS-1:0] queued;
   logic [READ_IDS-1:0] beats_over;
+  logic [READ_IDS-1:0] pending_outside;
+  logic complete_open;
+  logic unused_ring_ready;
 
   always_comb begin
     for (int unsigned i = 0; i < READ_IDS; i++) begin
       queued[i] = state_q[i] inside {RECORD_QUEUED, RECORD_SHOWN};
       beats_over[i] = pending[i] && (beats_q[i] > last_beat);
+      pending_outside[i] = pending[i] && (!retiring_q[i] || done_q[i]);
     end
   end
+
+  assign complete_open = !(state_d[complete_id] inside {RECORD_FREE, RECORD_HELD});
+  assign unused_ring_ready = ring_ready;
 
   // Assertions
   `PBM_ASSERT_KNOWN(arvalid_known_a, m_axi_arvalid_o)
@@ -501,8 +575,17 @@ module pbm_read_tracker
   `PBM_ASSERT_STABLE(ar_stable_a, m_axi_arvalid_o, m_axi_arready_i, {
                      m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o})
   `PBM_ASSERT_NEVER(ar_quarantine_a, quarantine_i && m_axi_arvalid_o)
-  `PBM_ASSERT(ready_held_a, ready_q |=> ready_q)
   `PBM_ASSERT(alloc_free_a, cmd_fire |-> free[alloc_id])
+  `PBM_ASSERT(alloc_retired_a, cmd_fire |-> !retiring_q[alloc_id])
+  `PBM_ASSERT_NEVER(ring_overflow_a, cmd_fire && !ring_ready)
+  `PBM_ASSERT(ring_count_a, 32'(ring_count) == $countones(retiring_q))
+  `PBM_ASSERT(ring_head_member_a, ring_valid |-> retiring_q[ring_head])
+  `PBM_ASSERT_NEVER(done_outside_a, |(done_q & ~retiring_q))
+  `PBM_ASSERT_NEVER(pending_outside_a, |pending_outside)
+  `PBM_ASSERT(complete_once_a, complete |-> retiring_q[complete_id] && !done_q[complete_id])
+  `PBM_ASSERT_NEVER(complete_open_a, complete && complete_open)
+  `PBM_ASSERT(retired_step_a, retired_q != $past(retired_q) |-> $past(retire))
+  `PBM_ASSERT_KNOWN(retired_known_a, read_retired_o)
   `PBM_ASSERT(ar_unique_a, ar_show |-> state_q[m_axi_arid_o] == RECORD_QUEUED)
   `PBM_ASSERT(address_fifo_count_a, $countones(queued) <= int'(address_count))
   `PBM_ASSERT(landing_owner_a,
@@ -515,5 +598,7 @@ module pbm_read_tracker
   `PBM_COVER(read_expire_c, |expire)
   `PBM_COVER(held_released_c, r_live && (r_state == RECORD_HELD) && r_last_q)
   `PBM_COVER(synth_behind_r_c, (|expired) && r_keep)
+  `PBM_COVER(retire_waits_c, ring_valid && !done_q[ring_head] && (|(done_q & retiring_q)))
+  `PBM_COVER(ring_full_c, 32'(ring_count) == READ_IDS)
 
 endmodule

@@ -118,6 +118,7 @@ module pbm_top
   logic read_id_available;
   logic landing_valid;
   landing_t landing;
+  read_seq_t read_retired;
   memory_events_t memory_events;
 
   // Head appends and egress
@@ -279,6 +280,8 @@ module pbm_top
       .page_req_i       (page_req),
       .page_rsp_valid_o (page_rsp_valid),
       .page_rsp_o       (page_rsp),
+      .read_retired_i   (read_retired),
+      .unit_idle_i      (idle),
       .free_pages_o     (free_pages),
       .pages_exhausted_o(pages_exhausted),
       .flush_start_i    (flush_start),
@@ -385,6 +388,7 @@ module pbm_top
       .read_id_available_o(read_id_available),
       .landing_valid_o    (landing_valid),
       .landing_o          (landing),
+      .read_retired_o     (read_retired),
       .flush_i            (flush),
       .flush_quiet_o      (flush_quiet.mem_port),
       .events_o           (memory_events),

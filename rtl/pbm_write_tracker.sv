@@ -87,17 +87,9 @@ module pbm_write_tracker
   end
 
   // Response ready
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign m_axi_bready_o = ready_q;
+  // Responses are taken from the first cycle after reset, so one still in
+  // flight from before the reset is seen and counted as late.
+  assign m_axi_bready_o = rst_ni;
 
   // Table pointers
   // Records are taken at tail_q, receive their beats at beat_q, leave on AW
@@ -487,7 +479,6 @@ module pbm_write_tracker
   `PBM_ASSERT(beat_last_a, beat_fire |-> write_beat_i.last == beat_final)
   `PBM_ASSERT_NEVER(aw_quarantine_a, quarantine_i && m_axi_awvalid_o)
   `PBM_ASSERT_NEVER(w_quarantine_a, quarantine_i && m_axi_wvalid_o)
-  `PBM_ASSERT(ready_held_a, ready_q |=> ready_q)
   `PBM_ASSERT(record_count_a, record_count <= RECORD_LIMIT)
   `PBM_ASSERT(live_count_a, pointer_t'($countones(live_q)) == record_count)
   `PBM_ASSERT(aw_order_a, !stopped_q |-> (aw_q - head_q) <= record_count)

@@ -76,6 +76,8 @@ module pbm_mem_port_tb
     output tag_t       landing_tag_o,
     output cell_data_t landing_data_o,
 
+    output read_seq_t read_retired_o,
+
     input  logic   flush_active_i,
     input  queue_t flush_queue_i,
     output logic   flush_quiet_o,
@@ -173,6 +175,7 @@ module pbm_mem_port_tb
       .read_id_available_o(read_id_available_o),
       .landing_valid_o    (landing_valid_o),
       .landing_o          (landing),
+      .read_retired_o     (read_retired_o),
       .flush_i            (flush),
       .flush_quiet_o      (flush_quiet_o),
       .events_o           (events),

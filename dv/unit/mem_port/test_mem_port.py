@@ -7,6 +7,7 @@ from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge
 from cocotbext.axi.memory import Memory
 
@@ -45,6 +46,9 @@ SYNTH_EARLIEST = READ_LAST_ALLOWED + 3
 WRITE_LAST_ALLOWED = WRITE_DEADLINE + WRITE_GRACE
 
 OKAY, SLVERR, DECERR = 0, 2, 3
+
+# Retired reads are counted modulo the width of read_retired_o
+READ_SEQ_MODULUS = 1 << 16
 
 EVENT_NAMES = (
     "read_burst",
@@ -110,6 +114,8 @@ class ReadTxn:
         self.show_cycle = None
         self.ar_cycle = None
         self.done_cycle = None
+        self.id_free_cycle = None
+        self.retire_cycle = None
         self.plan = {"kind": "normal"}
 
 
@@ -121,6 +127,7 @@ class ReadRecord:
         self.state = "active"
         self.landed = 0
         self.closed = False
+        self.closed_cycle = None
         self.synth_left = 0
 
 
@@ -210,8 +217,10 @@ class Bench:
     # Clock and reset
     async def start(self):
         dut = self.dut
+        # Hold reset before the first edge, so that no assertion samples the
+        # random state the simulator starts from.
+        dut.rst_ni.value = Immediate(0)
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
-        dut.rst_ni.value = 0
         dut.mode_i.value = self.mode
         dut.dram_base_i.value = self.dram_base
         dut.flush_active_i.value = 1
@@ -258,6 +267,7 @@ class Bench:
             "read_ready": bit(dut.read_cmd_ready_o),
             "id_available": bit(dut.read_id_available_o),
             "landing_valid": bit(dut.landing_valid_o),
+            "retired": word(dut.read_retired_o),
             "quiet": bit(dut.flush_quiet_o),
             "idle": bit(dut.idle_o),
             "events": word(dut.events_o),
@@ -278,6 +288,7 @@ class Bench:
         self.landings.observe(sample)
         self.writer.observe(sample)
         self.reader.observe(sample)
+        self.reader.retire()
         self.shim.after_cycle()
         self.count_events(sample)
         self.check_reports(sample)
@@ -307,6 +318,8 @@ class Bench:
             for name in ("awvalid", "wvalid", "arvalid", "bready", "rready", "landing_valid", "rsp_valid"):
                 if sample[name]:
                     self.fail(f"{name} high during reset")
+            if sample["retired"]:
+                self.fail(f"read_retired {sample['retired']} during reset")
             return
         since = self.cycle - self.reset_cycle
         if not (sample["bready"] and sample["rready"]):
@@ -335,11 +348,16 @@ class Bench:
                 busy_queues.add(txn.queue)
         if busy_queues and sample["idle"]:
             self.fail("idle while a transaction is outstanding")
+        # Idle means every read accepted before this cycle shows as retired
+        unretired = self.reader.unretired()
+        accepted = self.reader.accepted_before(self.cycle)
+        if sample["idle"] and sample["retired"] != accepted % READ_SEQ_MODULUS:
+            self.fail(f"idle with read_retired {sample['retired']} after {accepted} reads accepted")
         if self.flush_queue in busy_queues and sample["quiet"]:
             self.fail(f"flush quiet while queue {self.flush_queue} has a transaction outstanding")
         settled = self.cycle - self.last_activity > REPORT_LAG
         offering = self.writer.offering() or self.reader.offering()
-        if not busy_queues and settled and not offering and not sample["idle"]:
+        if not busy_queues and not unretired and settled and not offering and not sample["idle"]:
             self.fail("not idle with nothing outstanding")
         queue_settled = self.cycle - self.queue_activity[self.flush_queue] > REPORT_LAG
         if self.flush_queue not in busy_queues and queue_settled and not sample["quiet"]:
@@ -356,6 +374,7 @@ class Bench:
                 and not self.reader.pending
                 and self.reader.cmd is None
                 and not list(self.reader.outstanding())
+                and not self.reader.unretired()
                 and self.landings.empty()
                 and self.shim.quiet()
             )
@@ -547,6 +566,12 @@ class Reader:
         self.last_accept = -bench.b
         self.accepted = 0
         self.max_outstanding = 0
+        # In-order retirement since the last reset
+        self.retire_index = 0
+        self.retired = 0
+        self.retired_total = 0
+        self.max_retire_backlog = 0
+        self.held_after_retire = []
 
     def idle_inputs(self):
         dut = self.bench.dut
@@ -561,6 +586,9 @@ class Reader:
         self.pending.clear()
         self.txns = []
         self.cmd = None
+        self.retire_index = 0
+        self.retired = 0
+        self.held_after_retire = []
         self.idle_inputs()
 
     def add(self, queue, page, block, poison=False, plan=None):
@@ -578,6 +606,53 @@ class Reader:
 
     def offering(self):
         return self.cmd is not None
+
+    def accepted_before(self, cycle):
+        return sum(1 for txn in self.txns if txn.accept_cycle < cycle)
+
+    def unretired(self):
+        return self.retire_index < len(self.txns)
+
+    def ids_held(self, cycle):
+        """IDs taken: a read holds its ID until it has retired and its record is free."""
+        held = len(self.txns) - self.retire_index
+        still = []
+        for txn in self.held_after_retire:
+            if txn.id_free_cycle is None or txn.id_free_cycle > cycle:
+                still.append(txn)
+        self.held_after_retire = still
+        return held + len(still)
+
+    def retire(self):
+        """Retire the oldest read once its last beat has landed, one read per cycle.
+
+        A read retires in the cycle its last beat lands at the earliest, and
+        the count shows it one cycle later.
+        """
+        bench = self.bench
+        if bench.in_reset:
+            return
+        backlog = sum(1 for txn in self.txns[self.retire_index :] if txn.done_cycle is not None)
+        self.max_retire_backlog = max(self.max_retire_backlog, backlog)
+        if not self.unretired():
+            return
+        head = self.txns[self.retire_index]
+        if head.done_cycle is None or head.done_cycle > bench.cycle:
+            return
+        head.retire_cycle = bench.cycle + 1
+        self.retire_index += 1
+        self.retired += 1
+        self.retired_total += 1
+        self.held_after_retire.append(head)
+        bench.note_activity()
+
+    def check_retired(self, sample):
+        bench = self.bench
+        if bench.in_reset:
+            return
+        want = self.retired % READ_SEQ_MODULUS
+        if sample["retired"] != want:
+            bench.fail(f"read_retired {sample['retired']}, expected {want}")
 
     def drive(self, sample):
         bench = self.bench
@@ -602,9 +677,10 @@ class Reader:
 
     def check_ready(self, sample):
         bench = self.bench
+        self.check_retired(sample)
         if bench.in_reset or bench.quarantine(bench.cycle):
             return
-        held = bench.shim.ids_held(bench.cycle)
+        held = self.ids_held(bench.cycle)
         self.max_outstanding = max(self.max_outstanding, held)
         if held > READ_IDS:
             bench.fail(f"{held} read IDs held")
@@ -731,7 +807,6 @@ class Shim:
         self.read_order = deque()
         self.bursts = {}
         self.records = {}
-        self.free_events = []
         self.r_current = None
         self.r_extra = []
         self.ar_show = None
@@ -777,11 +852,6 @@ class Shim:
 
     def expect_read(self, txn):
         self.read_order.append(txn)
-
-    def ids_held(self, cycle):
-        held = len(self.records) + len(self.read_order)
-        held += sum(1 for free_cycle in self.free_events if free_cycle > cycle)
-        return held
 
     # Injected traffic
     def inject_r(self, rid, beats, start):
@@ -1149,22 +1219,28 @@ class Shim:
             else:
                 bench.expect_event("contract_violation")
                 record.state = "broken"
-                record.closed = bool(last)
+                self.close(record, last)
         elif record.state == "broken":
             bench.expect_event("contract_violation")
-            record.closed = record.closed or bool(last)
+            self.close(record, last)
         elif record.state == "expired":
             bench.expect_event("late_response")
-            record.closed = record.closed or bool(last)
+            self.close(record, last)
         elif record.state == "held":
             bench.expect_event("late_response")
             if last:
                 self.release(rid, now + 2)
 
+    def close(self, record, last):
+        if last and not record.closed:
+            record.closed = True
+            record.closed_cycle = self.bench.cycle
+
     def release(self, rid, free_cycle):
-        self.records.pop(rid, None)
+        record = self.records.pop(rid, None)
+        if record is not None:
+            record.txn.id_free_cycle = free_cycle
         self.bursts.pop(rid, None)
-        self.free_events.append(free_cycle)
 
     def expire_reads(self):
         """Expire reads whose last beat was not taken in time."""
@@ -1188,10 +1264,14 @@ class Shim:
         if record.synth_left:
             return
         record.txn.done_cycle = bench.cycle
-        if record.closed:
+        if record.closed and record.closed_cycle <= bench.cycle - 2:
             # The ID was freed as the last synthesized beat was looked up, a
             # cycle before it lands.
             self.release(record.txn.arid, bench.cycle)
+        elif record.closed:
+            # RLAST came too late for that lookup, so the record was held
+            # and is freed as RLAST is checked.
+            self.release(record.txn.arid, record.closed_cycle + 2)
         else:
             record.state = "held"
 
@@ -1378,6 +1458,49 @@ async def read_deadline_boundary(dut):
         bench.log.info("last beat %d cycles after ARVALID: %d beats synthesized", last_at, synthesized)
         if synthesized != expected:
             bench.fail(f"last beat at +{last_at}: {synthesized} beats synthesized, expected {expected}")
+    bench.finish()
+
+
+@cocotb.test()
+async def read_retirement_order(dut):
+    """Reads retire in acceptance order, so a slow or dropped read holds back the count and the IDs."""
+    bench = await setup(dut, "dotterel-retire", 2)
+    bench.check_ready_exact = True
+    bench.shim.ar_stall_chance = 0.0
+    bench.shim.r_latency = (2, 12)
+    bench.shim.r_gap_chance = 0.0
+    bench.shim.reorder = False
+    bench.reader.min_gap = 1
+    bench.reader.idle_chance = 0.0
+
+    # A slow read ahead of enough quick ones to take every other ID. The
+    # quick ones fill R in order, one beat per cycle, before the slow burst.
+    slow = add_preloaded_reads(bench, 1)[0]
+    slow.plan = {"kind": "late", "delay": READ_LAST_ALLOWED - 2 * bench.b}
+    quick = add_preloaded_reads(bench, READ_IDS + 8)
+    await bench.drain()
+    backlog = bench.reader.max_retire_backlog
+    bench.log.info("%d reads landed while the slow read was outstanding", backlog)
+    if backlog < READ_IDS - 1:
+        bench.fail(f"only {backlog} reads waited behind the slow read")
+    if any(txn.retire_cycle <= slow.retire_cycle for txn in quick):
+        bench.fail("a quick read retired before the slow read ahead of it")
+    if bench.reader.max_outstanding != READ_IDS:
+        bench.fail(f"{bench.reader.max_outstanding} IDs held at most, expected {READ_IDS}")
+
+    # A dropped read holds retirement until its beats are synthesized
+    dropped = add_preloaded_reads(bench, 1)[0]
+    dropped.plan = {"kind": "drop"}
+    later = add_preloaded_reads(bench, 20)
+    await bench.drain()
+    if dropped.retire_cycle <= dropped.show_cycle + READ_LAST_ALLOWED:
+        bench.fail(f"dropped read retired {dropped.retire_cycle - dropped.show_cycle} cycles after ARVALID")
+    waited = sum(1 for txn in later if txn.done_cycle < dropped.done_cycle)
+    bench.log.info("%d reads landed while the dropped read was outstanding", waited)
+    if waited == 0 or any(txn.retire_cycle <= dropped.retire_cycle for txn in later):
+        bench.fail("the reads behind the dropped read did not wait for it")
+    if bench.reader.retired_total != len(quick) + len(later) + 2:
+        bench.fail(f"{bench.reader.retired_total} reads retired")
     bench.finish()
 
 
