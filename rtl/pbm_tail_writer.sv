@@ -910,7 +910,12 @@ module pbm_tail_writer
   always_comb begin
     decision_push = done_block || done_claim || (done_retire && decide_q.error);
     decision_entry = '{
-        request: '{op: PAGE_OP_CONSUME, queue: decide_q.queue, page: '0, block: '0},
+        request: '{
+            op: done_block ? PAGE_OP_CONSUME : PAGE_OP_CLAIM,
+            queue: decide_q.queue,
+            page: '0,
+            block: '0
+        },
         tag: done_block ? TAG_BLOCK : TAG_CLAIM,
         record: decide_candidate_q,
         index: ring_base
@@ -1075,8 +1080,9 @@ module pbm_tail_writer
   `PBM_ASSERT(tag_range_a, tag_count <= ($bits(tag_count))'(TAG_ENTRIES))
   `PBM_ASSERT_NEVER(page_rsp_unexpected_a, page_rsp_valid_i && !tag_valid)
   `PBM_ASSERT_NEVER(page_rsp_op_a, page_rsp_mismatch)
-  `PBM_ASSERT_NEVER(consume_failed_a,
-                    page_rsp_valid_i && page_rsp_i.op == PAGE_OP_CONSUME && !page_rsp_i.ok)
+  `PBM_ASSERT_NEVER(
+      consume_failed_a,
+      page_rsp_valid_i && !page_rsp_i.ok && (page_rsp_i.op == PAGE_OP_CONSUME || page_rsp_i.op == PAGE_OP_CLAIM))
   `PBM_ASSERT(ahead_range_a, ahead_q <= ahead_t'(WRITE_AHEAD))
   `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start) + ahead_t'(append_fail))
   `PBM_ASSERT_NEVER(ring_overlap_a, (done_block || done_claim) && transfer_go)
