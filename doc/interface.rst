@@ -362,6 +362,38 @@ registers.
      - Qb(2 + ln Q) extended by the read latency (see the README)
      - see the README derivation
 
+Rules settled by the protocol models
+------------------------------------
+
+The Murphi models of the cell flow and of the tail writer's pipeline
+(``make model``, described in ``doc/protocol_models.rst``) needed these
+rules, which the design follows. Most are internal, and they are listed here
+because each one decides what a port can show.
+
+#. A queue that holds credit is never written back, because its credit
+   covers its oldest tail cells.
+#. A grant is routed on the queue's state including every writeback already
+   picked for it: an acknowledged block is read, an unacknowledged one is
+   claimed, and only a queue with nothing in DRAM gets credit.
+#. The cells of a claimed block enter the head in one run, at the position
+   of the claim.
+#. A block's poison is fixed when its grant is routed. Write responses
+   return in order, so every error at or before the block has arrived by
+   then.
+#. The write response of a claimed block frees nothing and records no
+   poison, even when it reports an error.
+#. A page leaves its chain when its last block is consumed or the chain
+   drains, and returns to the free list only after every earlier DRAM read
+   has delivered its last beat.
+#. Write responses of a queue being flushed are still processed. Only new
+   picks and grants are masked.
+#. A flushed queue is quiet only when no grant of it waits anywhere.
+#. A real request of a flushed queue that leaves as a placeholder frees its
+   head slot once that slot has landed.
+#. The masks of a flush hold at least as long as the pick-to-write pipeline
+   before the quiet check starts.
+
+
 Reset
 -----
 
