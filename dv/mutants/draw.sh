@@ -13,9 +13,14 @@ count=$2
 shift 2
 table=dv/mutants/mutants.tsv
 operators=dv/mutants/operators.txt
-seed="armadale-$unit"
 
-# Keep the draw repeatable for a given unit
+# Number the new rows after the last one
+[ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\twaiver\n' > "$table"
+last=$(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -n 1)
+next=$(( 10#${last:-0} + 1 ))
+
+# Keep each draw repeatable for a given unit and first row
+seed="armadale-$unit-$next"
 random_source() { yes "$seed" | head -c 65536; }
 
 # List candidate lines of the unit's files
@@ -32,9 +37,6 @@ drawn=$(mktemp)
 { grep -P '^control\t' "$candidates" | shuf -n "$control" --random-source=<(random_source) || true
   grep -P '^data\t' "$candidates" | shuf -n "$data" --random-source=<(random_source) || true
 } > "$drawn"
-
-[ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\twaiver\n' > "$table"
-next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
 
 # Pick one operator per line and append the row
 while IFS=$'\t' read -r class file line_number ops; do
