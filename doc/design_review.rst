@@ -25,7 +25,7 @@ says so.
      - Time counts advance cycles. Idle and refused entries are requests of a
        phantom queue that takes part in ECQF and whose wins grant nothing.
        D = (Q+1)(b-1) + 1 + L.
-     - not yet covered
+     - ``top_dr1_tready_pause_mode0`` and ``_mode1``, ``top_uc1_*``: written, failing (known issue)
    * - DR-2
      - Mode 0: 16 read grants then 16 transfer grants. The reads land at 128
        cycles while the transfers run, so 256 head writes are due in 128
@@ -34,7 +34,7 @@ says so.
      - Head cell RAM in two halves by slot parity. A transfer takes its slot
        in the half that no landing writes in that cycle, and RREADY stays
        high.
-     - not yet covered
+     - ``top_dr2_read_transfer_phases_mode0`` and ``_mode1``: written, failing (known issue)
    * - DR-3
      - A block is written, granted before its BRESP, and transferred from the
        retained copies. The BRESP arrives during the transfer and frees the
@@ -42,7 +42,7 @@ says so.
      - data corruption
      - A claimed block's retained slots pass to the transfer, which frees
        each slot after reading it. The claimed write record frees nothing.
-     - not yet covered
+     - ``top_dr3_bresp_sweep_during_claimed_transfer``, ``top_dr3_bresp_max_during_claimed_transfer``: written, failing (known issue). Write-table assertion that a claimed record releases nothing.
    * - DR-4
      - A grant pops the leader at slot 700 while the next leader is appended
        by writing next-leader[700]. The 1R1W RAM returns the old value and the
@@ -50,7 +50,7 @@ says so.
      - hang
      - Pop and append forward through flops. An append to an emptied list
        writes the key flop.
-     - not yet covered
+     - ``replenish_mode0_pop_append``, ``replenish_mode1_pop_append``, ``replenish_mode0_hot``: passing
    * - DR-5
      - A flush of queue 7 in the cycle the find-first picks it for
        writeback: lists and pages are released while the old pick still
@@ -59,7 +59,7 @@ says so.
      - At flush start the queue's ready bits are masked and its grants are
        discarded. Picks count as in flight. The quiet check starts after the
        masks have held for the longest pick-to-issue pipeline.
-     - not yet covered
+     - ``top_flush_with_reads_in_flight``: written, failing (known issue). Murphi runs ``cell_flow_flush`` and ``tail_pipeline_flush``: passing
    * - DR-6
      - Credit of 7 cells and C(q) = 8 survive a switch from mode 0 to mode 1,
        so leaders are misaligned and a request never gets a key. A cell
@@ -69,13 +69,13 @@ says so.
      - A mode write needs the block idle and no cell or request offered in
        that cycle. An accepted switch holds TREADY and ``deq_ready_o`` low
        while every per-queue value is cleared.
-     - not yet covered
+     - ``replenish_mode_switch``: passing. The top-level mode-change test is not written yet
    * - DR-7
      - A paused egress keeps granting (same root as DR-1).
      - missed target
      - As DR-1. A reservation also waits while fewer than b head slots are
        free, and an assertion checks that this never happens.
-     - not yet covered
+     - ``top_dr1_*``: written, failing (known issue). Head egress assertion that a reservation never waits
    * - DR-8
      - A lost or short read burst stalls egress forever. A response from
        before a reset is matched to a new write.
@@ -83,7 +83,7 @@ says so.
      - Read deadline after which missing beats land poisoned. ID, beat-count
        and late-response checks. No AW or AR for 129 cycles after reset. A
        missing write response stops writes with a fatal status.
-     - not yet covered
+     - ``mem_port_read_deadline``, ``mem_port_unknown_ids``, ``mem_port_quarantine``, ``mem_port_write_timeout``: passing. ``top_dr8_*`` and ``top_reset_replayed_responses``: written, failing (known issue)
    * - DR-9
      - The first low-latency budget omitted the request-to-key step and the
        tournament and popped reservation slots one per cycle: 141 to 144
@@ -92,7 +92,7 @@ says so.
      - In mode 2 grants precede requests, so the request path is grant to
        output. A prefetched slot group, mode-2 state in flops and landing
        forwarding give 134 cycles.
-     - not yet covered
+     - not built, no test yet
    * - DR-10
      - One commit per cycle plus block events needs 1.16 to 1.71
        read-modify-writes per cycle on one per-queue RAM, and the pending
@@ -100,27 +100,27 @@ says so.
      - missed target
      - Per-cell and per-request counters are flops or split counter pairs.
        RAM pipelines hold block-rate state only.
-     - not yet covered
+     - ``top_dr10_fill_drain_limits_mode0`` and ``_mode1``: written, failing (known issue)
    * - DR-11
      - A 512-key tournament cannot decide every 4 cycles at 400 MHz (about
        1.0 ns per compare level gives 5 stages plus the key update).
      - missed target
      - Mode 2 takes its winner from the 64-queue subtree (3 stages).
-     - not yet covered
+     - ``replenish_mode2_mixed``: passing. ``make synth`` slack: not yet measured
    * - DR-12
      - Mode 2 at 0.244 writes per cycle with a 132-cycle write lifetime needs
        32.2 writes outstanding.
      - missed target
      - The contract bounds the write response at 64 cycles after the last W
        beat. An ARID is held from AR to the last R beat.
-     - not yet covered
+     - ``mem_port_full_rate`` (32 reads and 32 writes outstanding): passing. The mode-2 top-level run is not written yet
    * - DR-13
      - The 200-cycle idle window cannot be met in lookahead mode when counted
        from the last request, because D is over 3,700 cycles.
      - missed target
      - The window starts at the last m_axis transfer, with no input since and
        the tail below the lazy threshold.
-     - not yet covered
+     - no test yet
 
 Second review
 -------------
@@ -146,7 +146,7 @@ A second reading of the plan against the requirements found the cases below.
      - A real request of a flushed queue that leaves as a placeholder pops and
        frees its head slot. Only the rest of the head list is detached at the
        end of the flush.
-     - not yet covered
+     - built in head egress, no directed test yet
    * - DR-15
      - Mode 2: a queue with a deep DRAM backlog and 28 head cells is requested
        every cycle. Its head count stays at 28 until the first request leaves
@@ -156,7 +156,7 @@ A second reading of the plan against the requirements found the cases below.
      - A queue is eligible while its granted cells not yet requested,
        C(q) - A(q), are below the head target. The target includes the
        tournament lag, and the head bound includes the cells awaiting exit.
-     - not yet covered (mode 2 not built)
+     - built in the replenisher, no directed test yet
    * - DR-16
      - Mode 2 at the maximum memory latency: grants every 4 cycles for
        thousands of cycles, while each read ID is held 130 cycles, so 32 IDs
@@ -165,7 +165,7 @@ A second reading of the plan against the requirements found the cases below.
      - missed target
      - The mode-2 decision timer steps only while a read ID is free. The
        head target is sized for the resulting rate.
-     - not yet covered (mode 2 not built)
+     - not built, no test yet
    * - DR-17
      - Mode 1 with 15 tail cells in each of 256 queues: a controller holding
        WREADY low for 300 cycles breaks no rule of the first contract, and 37
@@ -174,4 +174,16 @@ A second reading of the plan against the requirements found the cases below.
      - The contract limits AWREADY and WREADY stalls to 16 consecutive
        cycles and 16 cycles in any 1,024-cycle window. The tail bound counts
        them and the testbench memory applies the limit.
-     - not yet covered
+     - contract rule in the specification; the testbench memory applies it in every top-level run, and the tail bound in the README counts it. No top-level run passes yet
+   * - DR-18
+     - Queue 0's only DRAM block is consumed by a grant, which empties the
+       chain and releases page P before the read of that block is issued. The
+       next writeback takes P and writes the same address while the read is
+       pending, and the read may return the new data with status ok. Found by
+       the cell-flow model.
+     - data corruption
+     - A released page waits in a release queue until every DRAM read
+       accepted before its release has retired. Claims, which read nothing,
+       are sent to the page allocator as claims and are not counted as reads.
+     - ``make -C model counterexamples`` (the release-at-consume rule must
+       fail): passing. ``mem_port_read_retirement_order``: passing
