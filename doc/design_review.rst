@@ -186,4 +186,4 @@ A second reading of the plan against the requirements found the cases below.
        accepted before its release has retired. Claims, which read nothing,
        are sent to the page allocator as claims and are not counted as reads.
      - ``make -C model counterexamples`` (the release-at-consume rule must
-       fail): passing. ``mem_port_read_retirement_order``: passing
+       fail): passing. ``mem_port_read_retirement``: passing
