@@ -49,10 +49,18 @@ module pbm_leader_lists
   logic link_write;
   dl_slot_t link_read_data;
 
+  // Link write stage
+  logic link_write_q;
+  dl_slot_t link_address_q;
+  dl_slot_t link_data_q;
+
   // Load stage
   logic load_valid_q;
   participant_t load_participant_q;
   key_t load_from_q;
+  logic load_forward_q;
+  dl_slot_t load_forward_slot_q;
+  dl_slot_t load_slot;
   key_t load_key;
 
   assign append_key = key_t'(append_key_i);
@@ -72,23 +80,44 @@ module pbm_leader_lists
   assign link_read = pop_valid_i && !pop_single;
   assign pop_empties = pop_valid_i && pop_single;
 
+  // Register the link write
+  // The RAM is written one cycle after the append, from flops, so that the
+  // event path ends at flops and not at the macros.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_write_q <= 1'b0;
+    end else begin
+      link_write_q <= link_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (link_write) begin
+      link_address_q <= tail_q[append_participant_i];
+      link_data_q <= append_key.slot;
+    end
+  end
+
   // Next-leader RAM
   pbm_ram_1r1w #(
       .DEPTH(DELAY_SLOTS),
       .WIDTH(DL_BITS)
   ) u_next_leader (
       .clk_i       (clk_i),
-      .write_en_i  (link_write),
-      .write_addr_i(tail_q[append_participant_i]),
-      .write_data_i(append_key.slot),
+      .write_en_i  (link_write_q),
+      .write_addr_i(link_address_q),
+      .write_data_i(link_data_q),
       .read_en_i   (link_read),
       .read_addr_i (pop_key.slot),
       .read_data_o (link_read_data)
   );
 
   // Load the next leader
-  // The next leader is younger than the popped one by less than a lap, so a
-  // smaller slot number means the slot count wrapped between them.
+  // A link appended in the cycle before the pop is written to the RAM in the
+  // pop cycle, and the RAM returns the old word, so it is taken from the
+  // write stage. The next leader is younger than the popped one by less than
+  // a lap, so a smaller slot number means the slot count wrapped between
+  // them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_valid_q <= 1'b0;
@@ -101,11 +130,14 @@ module pbm_leader_lists
     if (link_read) begin
       load_participant_q <= pop_participant_i;
       load_from_q <= pop_key;
+      load_forward_q <= link_write_q && (link_address_q == pop_key.slot);
+      load_forward_slot_q <= link_data_q;
     end
   end
 
-  assign load_key.slot = link_read_data;
-  assign load_key.lap = load_from_q.lap ^ (link_read_data < load_from_q.slot);
+  assign load_slot = load_forward_q ? load_forward_slot_q : link_read_data;
+  assign load_key.slot = load_slot;
+  assign load_key.lap = load_from_q.lap ^ (load_slot < load_from_q.slot);
 
   assign busy_o = load_valid_q;
 
@@ -162,6 +194,6 @@ module pbm_leader_lists
   `PBM_ASSERT_NEVER(drop_meets_load_a,
                     drop_valid_i && load_valid_q && (drop_participant_i == load_participant_q))
   `PBM_ASSERT(load_has_key_a, load_valid_q |-> key_valid_q[load_participant_q])
-  `PBM_ASSERT(load_known_a, load_valid_q |-> !$isunknown(link_read_data))
+  `PBM_ASSERT(load_known_a, load_valid_q |-> !$isunknown(load_slot))
 
 endmodule
