@@ -1,5 +1,6 @@
 """DRAM model: cocotbext-axi memory behind a latency, reorder and fault shim."""
 
+import os
 from collections import deque
 from dataclasses import dataclass
 
@@ -17,6 +18,9 @@ STRB_ALL = (1 << CELL_BYTES) - 1
 
 # Responses are pushed to the channel source two edges before the DUT samples them
 PUSH_AHEAD = 2
+
+# Cycles of read reserve kept once bursts queue up, so that reads bunched later still fit
+RESERVE_MIN = 64
 
 
 @dataclass
@@ -300,7 +304,7 @@ class DramShim:
         self.page_poison = PagePoison()
         self.checker = ContractChecker(mode, dram_base, page_limit)
         self.mode = mode
-        self.reads = ReadScheduler(self.config.interleave, rng, margin=4 * mode.block)
+        self.reads = ReadScheduler(self.config.interleave, rng, margin=RESERVE_MIN)
         self.read_ids = {}
         self.read_sequence = 0
         self.write_addresses = deque()
@@ -314,10 +318,13 @@ class DramShim:
         self.read_count_total = 0
         self.dropped_ids = set()
         self.model_late = []
+        trace_path = os.environ.get("PBM_AR_TRACE")
+        self.trace = open(trace_path, "w") if trace_path else None
         self.written_blocks = set()
         self.read_latency_max = 0
         self.reads_at_limit = 0
         self.eager_free = 0
+        self.eager_queueing = 0
         self.read_excess = 0
         self.read_excess_cycle = None
         self.finished_sequence = -1
@@ -336,7 +343,7 @@ class DramShim:
     def configure(self, mode, dram_base=None, page_limit=None):
         self.mode = mode
         self.checker.mode = mode
-        self.reads.margin = 4 * mode.block
+        self.reads.margin = max(self.reads.margin, RESERVE_MIN)
         if dram_base is not None:
             self.checker.dram_base = dram_base
         if page_limit is not None:
@@ -398,6 +405,8 @@ class DramShim:
         if len(self.reads) >= MAX_READS_OUTSTANDING:
             self.checker.violation(now, f"AR id {burst_id}: more than {MAX_READS_OUTSTANDING} reads")
         beats = length + 1
+        if self.trace is not None:
+            self.trace.write(f"{now} {beats}\n")
         eager_finish = self.note_read_demand(now, beats)
         burst = ReadBurst(burst_id, address, beats, now, self.read_target(now, beats),
                           self.read_sequence)
@@ -440,6 +449,9 @@ class DramShim:
         """
         start = max(self.eager_free, now + PUSH_AHEAD)
         self.eager_free = start + beats
+        # Grow the scheduler's reserve with the worst queueing the manager has caused so far
+        self.eager_queueing = max(self.eager_queueing, start - now - PUSH_AHEAD)
+        self.reads.margin = max(self.reads.margin, self.eager_queueing + 2 * beats)
         excess = start + beats - 1 - (now + READ_LATENCY_MAX)
         if excess > self.read_excess:
             self.read_excess = excess
