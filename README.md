@@ -94,24 +94,27 @@ with `python3 dv/run_tests.py --filter REGEX` and list them with `--list`.
 
 ## Measured results
 
-No figure below has been measured yet. Each row names the target that
-measures it.
+Each figure names the target that measured it. The use case 1 figures are the
+worst of the uniform, hot-spot and fill-then-drain runs (100,000 cycles at
+97.7% arrivals and departures after a fill, seed `aster`, memory latency and
+reordering random within the contract).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Head misses, use case 1, modes 0 and 1 | 0 | not yet measured | `make test` (`top_uc1_*`) |
-| Tail overflows, use case 1, modes 0 and 1 | 0 | not yet measured | `make test` (`top_uc1_*`) |
-| Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | not yet measured | `make test` (`top_uc1_*`) |
-| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | not yet measured | `make test` (`top_uc1_*`) |
-| `TAIL_HIGH_WATER`, modes 0, 1 and 2 | at most 4,096 (derived below: 3,714, 4,002, 3,186) | not yet measured | `make test` (`top_uc1_*`, no mode-2 run yet) |
-| Request-to-cell delay, mode 2 (use case 2) | constant, at most 140 cycles (136 by design) | not yet measured | `make test` (no test yet) |
-| AXI bursts per departed cell (use case 3) | below 1/20 | not yet measured | `make test` (no test yet) |
-| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | not yet measured | `make test` (no test yet) |
-| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | not yet measured | `make test` (checked at the end of every top-level run) |
-| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | not yet measured | `make test` (no test yet) |
+| Head misses, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
+| Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
+| Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
+| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,767 and 4,028 | `make test` (`top_uc1_*`) |
+| `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
+| Use case 1 in mode 2 | no miss, fixed delay, head within bound | fails (see Known issues) | `make test` (`top_*_mode2`) |
+| Request-to-cell delay, mode 2 (use case 2) | constant, at most 140 cycles (136 by design) | not yet measured | no test yet |
+| AXI bursts per departed cell (use case 3) | below 1/20 | not yet measured | no test yet |
+| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | not yet measured | no test yet |
+| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of the read-error, write-error, DR-8 and flush runs | `make test` (`top_memory_*_errors`, `top_dr8_*`, `top_flush_with_reads_in_flight`) |
+| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | not yet measured | no test yet |
 | Setup slack at 400 MHz, slow corner | at least 0 | not yet measured | `make synth` |
-| Mutants caught | 30 drawn, at most 2 waived | not yet measured | `make mutants` |
-| Murphi models | no violation, each under 5 minutes | not yet measured | `make model` |
+| Mutants caught | 30 drawn, at most 2 waived | 8 drawn so far: 6 killed, 2 waived as equivalent | `make mutants` |
+| Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ## Bounds and delays
 
@@ -154,8 +157,8 @@ bound are the same number.
 
 In mode 1 both the delay line and the head SRAM hold 4,096 entries, which
 limits L to 240. The head bound is the design's argument and has not been
-proved. The testbench checks `HEAD_HIGH_WATER` against it, and that has not
-been run yet.
+proved. The testbench checks `HEAD_HIGH_WATER` against it in every
+top-level run.
 
 ### Low-latency mode (plan, not yet built)
 
@@ -211,8 +214,8 @@ write table retires one record per cycle through the tail writer's decision
 pipeline and releases the retained slots of consecutive records back to back,
 so a unit-level run with every arriving cell written back sustains 0.976 to
 0.980 cells per cycle in every mode at 0.977 arriving. `TAIL_HIGH_WATER` under
-use case 1 has not been measured yet, because those tests still fail (see
-Known issues).
+use case 1 reached 3,679 cells in mode 0 and 3,945 in mode 1 (`make test`,
+`top_uc1_*_fill_drain`).
 
 ### Burst ratio at light load
 
@@ -227,41 +230,42 @@ that measures it (`make test`) has not been written yet.
 ## Known issues
 
 Every item below is open. Each failing test stays in the suite, marked in its
-`tests.toml` as a known failure with the reason, so `make test` reports it on
+`tests.toml` as a known failure with its reason, so `make test` reports it on
 the `known failures` line without failing.
 
-- Use case 1 does not pass yet in modes 0 and 1. The `top_uc1_*` tests and
-  the DR-1, DR-2, DR-10, back-pressure, random-memory, random-initial-state
-  and corner tests fail. Two causes were seen: tail overflow under sustained
-  writeback, since fixed in the tail writer but not yet confirmed at the top
-  level, and head misses in uniform mode-0 traffic (3 in a 10,000-cycle run,
-  with `HEAD_HIGH_WATER` at 3,487), which are not yet diagnosed.
-- The latency cover L = 208 is a budget. No test measures the time from a
-  scheduler decision to the landing that egress sees, and the head bound
-  Q(b-1) + b + L is an argument, not a proof.
+- At the maximum memory latency, cells leave with status poisoned although
+  no error was injected (`top_dr2_read_transfer_phases_mode0` and `_mode1`).
+  Not yet diagnosed.
+- A reset in mid-traffic is followed by one head miss about 10,000 cycles
+  later (`top_reset_mid_traffic_mode0`, `top_reset_replayed_responses`). Not
+  yet diagnosed.
+- The DR-3 tests never make a claimed transfer, so the case is not exercised
+  (`top_dr3_*`). The traffic of those tests must be changed.
 - Low-latency mode is not complete. The eligibility rule of DR-15 is built;
   the landing forwarding of DR-9 and the read-ID pacing of DR-16 are not, and
   the path from grant to TVALID is 144 cycles against a request-to-cell delay
-  of 136. The mode-2 top-level tests fail.
-- Fault containment and flush are not complete at the top level: the flush,
-  read and write error, DR-8 and replayed-response tests fail and have not
-  been diagnosed. DR-14 (a flushed request frees its head slot) is built in
-  head egress but has no directed test.
-- A reset in mid-traffic is followed by head misses
-  (`top_reset_mid_traffic_*`).
+  of 136. The mode-2 runs show head misses (`top_smoke_mode2`,
+  `top_random_memory_mode2`, `top_random_initial_state_mode2`) and a head
+  high water of 2,293 against the planned 1,717 (`top_backpressure_mode2`).
+- The latency cover L = 208 is a budget. No test measures the time from a
+  scheduler decision to the landing that egress sees, and the head bound
+  Q(b-1) + b + L is an argument, not a proof. In mode 1 the measured head
+  high water came within 36 cells of it.
 - Use cases 2, 3 and 5 have no tests yet, and neither do the register header
-  check, the mode change and the 200-cycle idle window.
+  check, the mode change at the top level and the 200-cycle idle window.
 - Mutants have been drawn for the memory port and the replenisher only (8
   rows, 2 waived as equivalent by reasoning, not yet by eqy). The other
-  units' shares are drawn when their top-level tests pass. There are no
-  coverage or formal targets yet.
+  units' shares are drawn when their own top-level tests all pass. There are
+  no coverage or formal targets yet.
 - The directed tests for the Murphi counterexamples are described in
-  `doc/protocol_models.rst` and are not all written yet.
+  `doc/protocol_models.rst` and are not all written yet. DR-14 (a flushed
+  request frees its head slot) is built in head egress but has no directed
+  test.
 - While a dropped read burst waits for its deadline, the read IDs behind it
   stay held, because pages return to the free list only in read order.
 - Claims of blocks whose writeback has started re-read the retained tail
   copies. Above about 2.3% of cells claimed this way the tail read port
-  saturates at 97.7% load. The share under use case 1 has not been measured.
+  saturates at 97.7% load.
 - After a write time-out followed by a flush, the flushed queue's blocks that
   were never written keep their tail slots until reset.
 - The page allocator has no unit test.
