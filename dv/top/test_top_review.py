@@ -89,9 +89,13 @@ async def eager_writeback(env):
     await env.write_register(REG_HIGH_WATERMARK, 0)
 
 
-async def bresp_during_transfer(dut, name, latency, default_seed):
-    env = await run_case(dut, seed_name(name, default_seed), 0,
-                         lambda queues, rng: Single(queues, rng, queue=5), 30_000, fill=200,
+async def bresp_during_transfer(dut, name, latency, default_seed, rate=None):
+    def pattern(queues, rng):
+        if rate is None:
+            return Single(queues, rng, queue=5)
+        return Single(queues, rng, queue=5, rate_in=rate, rate_out=rate)
+
+    env = await run_case(dut, seed_name(name, default_seed), 0, pattern, 30_000, fill=200,
                          shim=ShimConfig(read_latency="random", write_latency=latency),
                          setup=eager_writeback)
     claimed = env.shim.claimed_blocks()
@@ -112,6 +116,12 @@ async def dr3_bresp_sweep_during_claimed_transfer(dut):
 async def dr3_bresp_max_during_claimed_transfer(dut):
     """DR-3: write responses at the 64-cycle limit so grants reach blocks first."""
     await bresp_during_transfer(dut, "dr3-bresp-max", "max", "dogwood")
+
+
+@cocotb.test()
+async def dr3_bresp_sweep_light_load(dut):
+    """DR-3: write-response sweep on one queue at 30% load, where grants follow writes closely."""
+    await bresp_during_transfer(dut, "dr3-bresp-light", "sweep", "dogwood", rate=0.3)
 
 
 async def fill_drain_at_limits(dut, name, mode, default_seed):
