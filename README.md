@@ -233,14 +233,18 @@ Every item below is open. Each failing test stays in the suite, marked in its
 `tests.toml` as a known failure with its reason, so `make test` reports it on
 the `known failures` line without failing.
 
-- At the maximum memory latency, cells leave with status poisoned although
-  no error was injected (`top_dr2_read_transfer_phases_mode0` and `_mode1`).
-  Not yet diagnosed.
-- A reset in mid-traffic is followed by one head miss about 10,000 cycles
-  later (`top_reset_mid_traffic_mode0`, `top_reset_replayed_responses`). Not
-  yet diagnosed.
-- The DR-3 tests never make a claimed transfer, so the case is not exercised
-  (`top_dr3_*`). The traffic of those tests must be changed.
+- With reads and transfers in alternating phases at the maximum memory
+  latency, mode 1 shows 6 head misses (`top_dr2_read_transfer_phases_mode1`).
+  Mode 0 passes. Not yet diagnosed.
+- A reset in mid-traffic is followed by one or two head misses several
+  thousand cycles later (`top_reset_mid_traffic_mode0`, `_mode2`, which runs
+  mode 0 after the reset, and `top_reset_replayed_responses`). Not yet
+  diagnosed.
+- At 97.7% load the DR-3 tests no longer make a claimed transfer, so the
+  case is not exercised there (`top_dr3_bresp_sweep_during_claimed_transfer`,
+  `top_dr3_bresp_max_during_claimed_transfer`). The 30% variant
+  (`top_dr3_bresp_sweep_light_load`) claims 127 of 1,122 written blocks and
+  passes.
 - Low-latency mode is not complete. The eligibility rule of DR-15 is built;
   the landing forwarding of DR-9 and the read-ID pacing of DR-16 are not, and
   the path from grant to TVALID is 144 cycles against a request-to-cell delay
@@ -269,3 +273,7 @@ the `known failures` line without failing.
 - After a write time-out followed by a flush, the flushed queue's blocks that
   were never written keep their tail slots until reset.
 - The page allocator has no unit test.
+- The read and write trackers of the memory port each keep a free-running
+  cycle stamp for their deadlines. It toggles every cycle, so the block can
+  never meet the quiet window of use case 3 as built, and the two copies
+  should become one stamp that holds while nothing is outstanding.
