@@ -318,13 +318,19 @@ Mode change
 A write to ``MODE`` is accepted only when the block is idle (no cell
 buffered, no request in the delay line, no AXI transaction outstanding, no
 flush active) and neither ``s_axis_tvalid_i`` nor ``deq_valid_i`` is high in
-the cycle of the write. Otherwise, and for the value 3, the write is
+the cycle of the write. Otherwise, and for a value above 2, the write is
 refused: the mode is unchanged, the sticky mode-refused bit is set and the
 refused-mode counter counts. An accepted write, also of the current mode,
-holds ``s_axis_tready_o`` and ``deq_ready_o`` low for a few cycles while
-every per-queue count, credit, key, leader pointer and page position is
-cleared. ``STATUS`` bit 1 is high meanwhile, and the new mode applies from
-the first cycle in which the ready outputs are high again.
+holds ``s_axis_tready_o`` and ``deq_ready_o`` low for 5 cycles from the
+cycle after the write while every per-queue count, credit, key, leader
+pointer and page position is cleared. ``STATUS`` bit 1 is high meanwhile,
+and the new mode applies from the first cycle in which the ready outputs are
+high again, so a cell or request offered during the change waits and then
+meets the new mode. The counters and the high-water marks are not cleared.
+
+To change the mode, you stop the traffic, poll ``STATUS`` until its idle bit
+is set, write ``MODE``, and read ``MODE`` back to see whether the write was
+accepted.
 
 Idle and power
 --------------
@@ -413,7 +419,8 @@ word-aligned offset, and bits not listed read as zero. A transfer completes
 with no wait state, except a ``QUEUE_OCCUPANCY`` read, which holds
 ``pready_o`` low for two cycles. An access to an unmapped or unaligned address
 completes with ``pslverr_o`` high and has no effect. A write to a read-only
-register is ignored. ``pprot_i`` is ignored.
+register is ignored. ``pprot_i`` is ignored. The C header
+``include/pbm_regs.h`` gives the same offsets, reset values and fields.
 
 A read returns the value the register held at the start of the setup cycle
 of the transfer. An event in the setup or access cycle is therefore not yet
@@ -545,6 +552,10 @@ all four strobes are high, and is ignored otherwise.
      - pages exhausted
      - No DRAM page can be allocated.
 
+``STATUS`` bit 3 follows a ``PAGE_LIMIT`` write from the third cycle after
+its access cycle, because the limit reaches the page allocator through the
+configuration register. ``ERROR_STATUS`` bit 7 is set in that cycle.
+
 ``ERROR_STATUS`` fields. A bit is set in every cycle its event occurs, and a
 bit set in the cycle of a write that clears it stays set. The fatal bits
 report a memory controller that broke its contract, after which you should
@@ -620,8 +631,12 @@ high for 5 cycles from the cycle after the write. A write of a value above 2
 is refused like one that arrives while the block is busy, and so is a write
 during a mode change.
 
-The counters are 32 bits wide, count one per event and wrap to zero. A mode
-change does not clear them.
+The head target of low-latency mode (32 cells, see the README) has no
+register. The mode-2 head bound is derived for that value, and a larger
+target could fill the head SRAM.
+
+The counters are 32 bits wide, count one per event and wrap to zero. None
+of them saturates. Only a reset clears them, and a mode change does not.
 
 .. list-table::
    :header-rows: 1

@@ -3,7 +3,7 @@
 #ifndef PBM_REGS_H
 #define PBM_REGS_H
 
-/* Register offsets */
+/* Register offsets on the APB port */
 #define PBM_REG_ID 0x000u
 #define PBM_REG_MODE 0x004u
 #define PBM_REG_STATUS 0x008u
@@ -20,7 +20,7 @@
 #define PBM_REG_HEAD_OCCUPANCY 0x038u
 #define PBM_REG_HEAD_HIGH_WATER 0x03Cu
 
-/* Counters, 32 bits, wrapping */
+/* Counters, 32 bits, wrapping to zero, reset 0 */
 #define PBM_REG_CELLS_ACCEPTED 0x100u
 #define PBM_REG_CELLS_DEPARTED 0x104u
 #define PBM_REG_DROP_INVALID 0x108u
@@ -48,13 +48,13 @@
 #define PBM_COUNTER_FIRST PBM_REG_CELLS_ACCEPTED
 #define PBM_COUNTER_NUM 24u
 
-/* Per-queue occupancy, q from 0 to PBM_QUEUES_MAX - 1 */
+/* Per-queue occupancy, q from 0 to PBM_QUEUES_MAX - 1, two wait states */
 #define PBM_REG_QUEUE_OCCUPANCY_BASE 0x800u
 #define PBM_REG_QUEUE_OCCUPANCY(q) (PBM_REG_QUEUE_OCCUPANCY_BASE + 4u * (unsigned)(q))
 #define PBM_QUEUES_MAX 512u
 
 /* Reset values */
-#define PBM_ID_VALUE 0x50424D01u
+#define PBM_ID_RESET 0x50424D01u
 #define PBM_MODE_RESET 0u
 #define PBM_STATUS_RESET 0x1u
 #define PBM_LAZY_THRESHOLD_RESET 1024u
@@ -65,8 +65,13 @@
 #define PBM_ERROR_STATUS_RESET 0u
 #define PBM_IRQ_ENABLE_RESET 0u
 #define PBM_FLUSH_RESET 0u
+#define PBM_TAIL_OCCUPANCY_RESET 0u
+#define PBM_TAIL_HIGH_WATER_RESET 0u
+#define PBM_HEAD_OCCUPANCY_RESET 0u
+#define PBM_HEAD_HIGH_WATER_RESET 0u
+#define PBM_QUEUE_OCCUPANCY_RESET 0u
 
-/* MODE */
+/* MODE, written only while STATUS reads idle */
 #define PBM_MODE_MASK 0x3u
 #define PBM_MODE_LOOKAHEAD_512 0u
 #define PBM_MODE_LOOKAHEAD_256 1u
@@ -83,7 +88,7 @@
 #define PBM_ERROR_MODE_REFUSED (1u << 0)
 #define PBM_ERROR_READ (1u << 1)
 #define PBM_ERROR_WRITE (1u << 2)
-#define PBM_ERROR_CONTRACT (1u << 3)
+#define PBM_ERROR_CONTRACT_VIOLATION (1u << 3)
 #define PBM_ERROR_READ_TIMEOUT (1u << 4)
 #define PBM_ERROR_WRITE_TIMEOUT (1u << 5)
 #define PBM_ERROR_LATE_RESPONSE (1u << 6)
@@ -93,21 +98,26 @@
 #define PBM_ERROR_FLUSH_REFUSED (1u << 10)
 #define PBM_ERROR_MASK 0x7FFu
 #define PBM_ERROR_FATAL_MASK \
-  (PBM_ERROR_CONTRACT | PBM_ERROR_READ_TIMEOUT | PBM_ERROR_WRITE_TIMEOUT)
+  (PBM_ERROR_CONTRACT_VIOLATION | PBM_ERROR_READ_TIMEOUT | PBM_ERROR_WRITE_TIMEOUT)
+#define PBM_ERROR_STATUS_MASK PBM_ERROR_MASK
+#define PBM_IRQ_ENABLE_MASK PBM_ERROR_MASK
 
 /* FLUSH */
 #define PBM_FLUSH_START (1u << 31)
 #define PBM_FLUSH_ACTIVE (1u << 31)
 #define PBM_FLUSH_QUEUE_MASK 0x1FFu
 
-/* Field masks */
+/* Fields of the other registers */
 #define PBM_LAZY_THRESHOLD_MASK 0x1FFFu
 #define PBM_HIGH_WATERMARK_MASK 0x1FFFu
 #define PBM_DRAM_BASE_MASK 0x1FFu
 #define PBM_PAGE_LIMIT_MASK 0xFFFFu
 #define PBM_PAGE_LIMIT_MAX 32768u
 #define PBM_FREE_PAGES_MASK 0xFFFFu
-#define PBM_OCCUPANCY_MASK 0x1FFFu
+#define PBM_TAIL_OCCUPANCY_MASK 0x1FFFu
+#define PBM_TAIL_HIGH_WATER_MASK 0x1FFFu
+#define PBM_HEAD_OCCUPANCY_MASK 0x1FFFu
+#define PBM_HEAD_HIGH_WATER_MASK 0x1FFFu
 #define PBM_QUEUE_OCCUPANCY_MASK 0x1FFFFFFu
 
 #endif /* PBM_REGS_H */
