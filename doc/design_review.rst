@@ -59,7 +59,7 @@ says so.
      - At flush start the queue's ready bits are masked and its grants are
        discarded. Picks count as in flight. The quiet check starts after the
        masks have held for the longest pick-to-issue pipeline.
-     - ``top_flush_with_reads_in_flight``: written, failing (known issue). Murphi runs ``cell_flow_flush`` and ``tail_pipeline_flush``: passing
+     - ``top_flush_with_reads_in_flight``, ``top_flush_during_write_burst``, ``top_flush_racing_transfers``, ``top_flush_sweep_writeback_pick``, ``top_flush_sweep_grant_read``, ``top_flush_sweep_grant_transfer``: passing. Murphi runs ``cell_flow_flush`` and ``tail_pipeline_flush``: passing
    * - DR-6
      - Credit of 7 cells and C(q) = 8 survive a switch from mode 0 to mode 1,
        so leaders are misaligned and a request never gets a key. A cell
@@ -83,7 +83,7 @@ says so.
      - Read deadline after which missing beats land poisoned. ID, beat-count
        and late-response checks. No AW or AR for 129 cycles after reset. A
        missing write response stops writes with a fatal status.
-     - ``mem_port_read_deadline``, ``mem_port_unknown_ids``, ``mem_port_quarantine``, ``mem_port_write_timeout``: passing. ``top_dr8_*`` and ``top_reset_replayed_responses``: written, failing (known issue)
+     - ``mem_port_read_deadline``, ``mem_port_unknown_ids``, ``mem_port_quarantine``, ``mem_port_write_timeout``: passing. ``top_dr8_*`` (dropped, short, long and late read bursts, unknown read and write IDs, a missing write response): passing. ``top_reset_replayed_responses``: written, failing (known issue)
    * - DR-9
      - The first low-latency budget omitted the request-to-key step and the
        tournament and popped reservation slots one per cycle: 141 to 144
@@ -146,7 +146,7 @@ A second reading of the plan against the requirements found the cases below.
      - A real request of a flushed queue that leaves as a placeholder pops and
        frees its head slot. Only the rest of the head list is detached at the
        end of the flush.
-     - built in head egress, no directed test yet
+     - ``top_dr14_flush_deep_backlog``: passing
    * - DR-15
      - Mode 2: a queue with a deep DRAM backlog and 28 head cells is requested
        every cycle. Its head count stays at 28 until the first request leaves
@@ -174,7 +174,7 @@ A second reading of the plan against the requirements found the cases below.
      - The contract limits AWREADY and WREADY stalls to 16 consecutive
        cycles and 16 cycles in any 1,024-cycle window. The tail bound counts
        them and the testbench memory applies the limit.
-     - contract rule in the specification; the testbench memory applies it in every top-level run, and the tail bound in the README counts it. No top-level run passes yet
+     - contract rule in the specification; the testbench memory applies it in every top-level run, and the tail bound in the README counts it. ``top_dr17_write_stalls_full_tail_mode1``: no tail overflow, but head misses and a tail high water above the derived bound (known issue)
    * - DR-18
      - Queue 0's only DRAM block is consumed by a grant, which empties the
        chain and releases page P before the read of that block is issued. The

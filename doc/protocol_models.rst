@@ -366,7 +366,9 @@ Directed test: in mode 0 with ``LAZY_THRESHOLD`` at 0, send 1 cell to queue
 5 and then one request for it, so that a grant leaves 7 cells of credit.
 Then send 15 cells to queue 5 in consecutive cycles while other queues keep
 transfers busy, and request all of them. Queue 5's 16 cells must leave in
-order of their tags, all with status OK.
+order of their tags, all with status OK. ``top_writeback_under_credit`` runs
+13 such episodes in one simulation, with the 15 cells starting 4 to 28
+cycles after the request, over traffic on queues 1 to 4.
 
 Page reused while a read of it is pending (fault in the microarchitecture, fixed)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -423,7 +425,8 @@ read is held. The memory model holds the read for the full 128 cycles,
 takes each write when its W beats arrive and returns read data as stored
 when each R beat is sent. The first b
 cells of queue 3 must leave with their own data and tags and status OK, and
-no AW may name a block whose read has not completed.
+no AW may name a block whose read has not completed. The testbench memory
+checks the last rule in every top-level run.
 
 Retained copies freed during a claimed transfer (DR-3 before its fix)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,6 +445,9 @@ cells so that the grant comes before BRESP. Hold BVALID and release it in
 each cycle of the claimed transfer in turn (one run per offset). The cells
 must leave in order with their own tags, the tail slot ownership assertion
 must hold, and the tail slots must all be free after the drain.
+``top_claimed_transfer_bresp_offsets`` runs one episode per response
+latency in one simulation: every cycle from 2 to 33 cycles after the last W
+beat, then every 4 cycles up to 64.
 
 Forwarding from the write stage only (pipeline rule)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -460,7 +466,10 @@ write response of the second. Request 16 cells of queue 5 so that two grants
 come 8 cycles apart, and release the held response in each cycle from 3
 before to 3 after the second grant (one run per offset). Each block must be
 read or claimed exactly once (one AR or one claimed transfer per block, never
-both), and the 16 cells must leave in order.
+both), and the 16 cells must leave in order. The grants are not visible at
+the ports, so ``top_second_grant_bresp_offsets`` moves the second response
+from 2 to 64 cycles after its last W beat in steps of 3, one episode each.
+The testbench memory fails any block read twice without a write in between.
 
 Flush hold shorter than the pipeline (DR-5)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -480,3 +489,13 @@ offset and kind), write the ``FLUSH`` register for queue 7 while queues 1 and
 flushed status, queues 1 and 2 must stay intact and in order, the ownership
 assertions must hold, ``FLUSHES`` must count one, and after draining the
 free-page count must read 32,768.
+
+The pick and the grant are not visible at the ports, so the tests place each
+flush by what the ports show, one episode per offset in one simulation.
+``top_flush_sweep_writeback_pick`` flushes in every cycle from the b-th cell
+of queue 7 to 2 cycles after its AW while queues 1 and 2 carry traffic.
+``top_flush_sweep_grant_read`` and ``top_flush_sweep_grant_transfer`` flush
+in each cycle from 4 before to 4 (read) or 8 (transfer) after the grant,
+taken as the AR of a calibration episode less the 11-cycle path from grant
+to AR in the microarchitecture. They run on an otherwise idle block, so that
+the decision period falls at the same point after every request.

@@ -6,11 +6,11 @@ import time
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Lock, RisingEdge
+from cocotb.triggers import Lock, ReadWrite, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from pbm_memory import DramShim, ShimConfig
-from pbm_model import MODES, PAGE_COUNT, PbmModel
+from pbm_model import MODES, PAGE_COUNT, SLOTS, PbmModel
 from pbm_scoreboard import Failure, Scoreboard
 from pbm_traffic import Availability
 
@@ -54,6 +54,11 @@ FLAG_M_VALID = 8
 FLAG_R_READY = 16
 FLAG_B_READY = 32
 RESPONSE_READY = FLAG_R_READY | FLAG_B_READY
+FIRST_CYCLE_READY = FLAG_S_READY | FLAG_DEQ_READY | RESPONSE_READY
+RESET_LOW = FIRST_CYCLE_READY | FLAG_M_VALID
+
+# Cycles allowed after draining for the reclaim walks and the page release queue
+SETTLE_CYCLES = 8000
 
 # TREADY must have been high this long before a low deq_ready needs a reason
 STALL_GRACE = 32
@@ -112,6 +117,12 @@ class PbmEnv:
         self.flush_at = None
         self.first_loss = {}
         self.watch_resets = 0
+        self.page_limit = PAGE_COUNT
+        self.page_count = PAGE_COUNT
+        self.events = 0
+        self.reset_faults = 0
+        self.first_reset_fault = None
+        self.first_responses = None
 
     # Bring-up
     async def start(self, reset_cycles=8):
@@ -201,6 +212,55 @@ class PbmEnv:
         dut.apb_penable.value = 0
         return first, self.first_flags, value, waits
 
+    async def reset_every_port(self, cycles=8, register=REG_ID):
+        """Reset with every input port busy, then access each one in the first cycle after it.
+
+        A cell and a request are offered and an APB read is held in its
+        access phase through the reset. The memory pushes an R beat and a B
+        that arrive in the first cycle after reset. Return (first cycle,
+        flags seen in it, (RVALID, BVALID) seen in it, APB read value, APB
+        wait cycles).
+        """
+        async with self.apb_lock:
+            dut = self.dut
+            await RisingEdge(dut.clk)
+            dut.rst_n.value = 0
+            self.force_access()
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 1
+            dut.apb_pwrite.value = 0
+            dut.apb_paddr.value = register
+            for _ in range(cycles - 1):
+                await RisingEdge(dut.clk)
+            await ReadWrite()
+            self.shim.inject_first_cycle()
+            await RisingEdge(dut.clk)
+            dut.rst_n.value = 1
+            first = self.sim_cycle() + 1
+            self.first_flags = None
+            self.first_responses = None
+            self.watch_cycle = first
+            dut.apb_penable.value = 0
+            await RisingEdge(dut.clk)
+            dut.apb_penable.value = 1
+            waits = 0
+            value = None
+            while waits <= 100:
+                await RisingEdge(dut.clk)
+                if int(dut.apb_pready.value):
+                    value = int(dut.apb_prdata.value)
+                    break
+                waits += 1
+            dut.apb_psel.value = 0
+            dut.apb_penable.value = 0
+            return first, self.first_flags, self.first_responses, value, waits
+
+    async def set_page_limit(self, limit):
+        """Write PAGE_LIMIT and hold the memory's address check to it."""
+        await self.write_register(REG_PAGE_LIMIT, limit)
+        self.page_limit = limit
+        self.shim.configure(self.model.mode, page_limit=min(limit, self.page_count))
+
     async def apb_write_now(self, address, value):
         """Write a register by hand; return the cycle of the access phase that completes it."""
         async with self.apb_lock:
@@ -226,6 +286,31 @@ class PbmEnv:
         dut.apb_penable.value = 0
         dut.apb_pwrite.value = 0
         return done
+
+    async def flush_queue(self, queue, traffic=None, probes=3, timeout=20000):
+        """Flush a queue, probe it while the flush runs, and wait for the end.
+
+        The queue must be out of the traffic (reserved in a Directed
+        traffic) from the write on. A cell and a request for the queue are
+        offered in each of the first probe cycles of the flush, and both
+        must be refused. Return (write cycle, end cycle seen).
+        """
+        write_cycle = await self.apb_write_now(REG_FLUSH, (1 << 31) | queue)
+        self.arm_flush(queue, write_cycle + 1)
+        if traffic is not None:
+            for offset in range(probes):
+                traffic.arrivals[write_cycle + 2 + offset] = queue
+                traffic.departures[write_cycle + 2 + offset] = queue
+        limit = self.cycle + timeout
+        while await self.read_register(REG_FLUSH) >> 31:
+            if self.cycle > limit:
+                raise TestFailure(self.failure_text(f"flush of queue {queue} written in cycle "
+                                                    f"{write_cycle} still running at cycle {limit}"))
+            await self.wait_cycles(8)
+        ended = self.cycle
+        self.flushes += 1
+        self.model.end_flush(queue)
+        return write_cycle, ended
 
     def arm_flush(self, queue, cycle):
         """Apply a flush start to the model at the start of the given cycle."""
@@ -256,6 +341,7 @@ class PbmEnv:
         self.shim.configure(MODES[0], 0, PAGE_COUNT)
         self.waiting_valid = True
         self.resets += 1
+        self.page_limit = PAGE_COUNT
 
     # Data of the cells
     def make_cell(self, queue):
@@ -299,6 +385,7 @@ class PbmEnv:
                 if not self.in_reset:
                     self.in_reset = True
                     self.on_reset()
+                self.check_quiet_in_reset(cycle, flags)
             else:
                 self.in_reset = False
                 if self.flush_at is not None and cycle == self.flush_at[1]:
@@ -307,6 +394,7 @@ class PbmEnv:
                     self.flush_at = None
                 if cycle == self.watch_cycle:
                     self.first_flags = flags
+                    self.first_responses = (int(dut.m_axi_rvalid.value), int(dut.m_axi_bvalid.value))
                 if flags & RESPONSE_READY != RESPONSE_READY:
                     self.response_ready_low += 1
                     if self.first_response_ready_low is None:
@@ -314,6 +402,9 @@ class PbmEnv:
                 if self.s_valid and flags & FLAG_S_READY:
                     self.cell_accepted(cycle)
                 if flags & FLAG_DEQ_READY:
+                    # Advance cycles as the replenisher counts them
+                    if model.in_line or self.deq_valid:
+                        self.events += 1
                     if self.deq_valid:
                         model.step(cycle, self.deq_queue)
                         self.deq_valid = False
@@ -340,6 +431,20 @@ class PbmEnv:
             if cycle >= next_report:
                 next_report += self.progress_every
                 self.report_progress()
+
+    def check_quiet_in_reset(self, cycle, flags):
+        """Every ready and valid output is low while reset is asserted."""
+        dut = self.dut
+        high = [name for name, bit in (("s_axis_tready", FLAG_S_READY), ("deq_ready", FLAG_DEQ_READY),
+                                       ("m_axis_tvalid", FLAG_M_VALID), ("rready", FLAG_R_READY),
+                                       ("bready", FLAG_B_READY)) if flags & bit]
+        for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "apb_pready"):
+            if int(getattr(dut, name).value):
+                high.append(name)
+        if high:
+            self.reset_faults += 1
+            if self.first_reset_fault is None:
+                self.first_reset_fault = (cycle, ", ".join(high))
 
     def cell_accepted(self, cycle):
         key, queue, tag, data = self.cell
@@ -528,7 +633,7 @@ class PbmEnv:
             "DROP_INVALID": model["drop_invalid"],
             "DROP_FLUSHING": model["drop_flushing"],
             "DROP_TAIL_OVERFLOW": 0,
-            "DROP_BUFFER_FULL": 0,
+            "DROP_BUFFER_FULL": model["drop_buffer_full"],
             "REQUESTS_ACCEPTED": model["requests_accepted"],
             "REFUSED_EMPTY": model["refused_empty"],
             "REFUSED_INVALID": model["refused_invalid"],
@@ -545,8 +650,8 @@ class PbmEnv:
             "WRITE_BURSTS": shim["write_bursts"],
             "FLUSHES": self.flushes,
             "MODE_REFUSED": self.mode_writes_refused,
-            "READ_TIMEOUTS": shim["dropped_bursts"] + shim["short_bursts"],
-            "WRITE_TIMEOUTS": 0,
+            "READ_TIMEOUTS": shim["dropped_bursts"] + shim["short_bursts"] + shim["late_bursts"],
+            "WRITE_TIMEOUTS": shim["dropped_b"],
         }
 
     async def check_end(self, drained=True, counters=True, skip=(), quiet=400):
@@ -572,17 +677,16 @@ class PbmEnv:
         self.head_high = head_high
         head_bound = self.model.mode.head_bound
         tail_bound = self.model.mode.tail_bound
+        # A run that fills the tail on purpose, with no page allowed, is held to the SRAM size
+        exhausted = self.model.counts["drop_buffer_full"] > 0
+        if exhausted:
+            tail_bound = SLOTS
         for name, value, bound in (("TAIL_HIGH_WATER", tail_high, tail_bound),
                                    ("HEAD_HIGH_WATER", head_high, head_bound)):
             if value > bound:
                 self.problem(self.cycle, None, f"{name} at most {bound}", f"{value}")
         if drained:
-            for name, address, want in (("TAIL_OCCUPANCY", REG_TAIL_OCCUPANCY, 0),
-                                        ("HEAD_OCCUPANCY", REG_HEAD_OCCUPANCY, 0),
-                                        ("FREE_PAGES", REG_FREE_PAGES, PAGE_COUNT)):
-                value = await self.read_register(address)
-                if value != want:
-                    self.problem(self.cycle, None, f"{name} {want} after draining", f"{value}")
+            await self.check_drained()
             status = await self.read_register(REG_STATUS)
             if not status & 1:
                 self.problem(self.cycle, None, "STATUS idle after draining", f"0x{status:x}")
@@ -597,11 +701,18 @@ class PbmEnv:
             self.scoreboard.fail("memory contract", cycle, None, "manager keeps the contract", text,
                                  force=True)
         for name, (begin, end) in self.first_loss.items():
+            if name == "DROP_BUFFER_FULL" and exhausted:
+                continue
             # Put the first loss ahead of the output mismatches that follow from it
             self.scoreboard.failure_count += 1
             self.scoreboard.failures.insert(0, Failure(
                 "first loss", end, None, f"{name} 0 (checked every 2,000 cycles)",
                 f"first rise between cycles {begin} and {end}"))
+        if self.reset_faults:
+            cycle, names = self.first_reset_fault
+            self.scoreboard.fail("output during reset", cycle, None,
+                                 "every ready and valid output low while rst_ni is low",
+                                 f"{names} high, in {self.reset_faults} cycles", force=True)
         if self.response_ready_low:
             self.scoreboard.fail("RREADY/BREADY low", self.first_response_ready_low, None,
                                  "RREADY and BREADY high outside reset",
@@ -622,6 +733,30 @@ class PbmEnv:
             raise TestFailure(self.failure_text("checks failed"))
         if self.aborted:
             raise TestFailure(self.failure_text("stopped early"))
+
+    async def check_drained(self):
+        """Tail and head empty and every page back on the free list, read through APB.
+
+        The reclaim walks return one slot per cycle and released pages wait
+        for earlier reads, so the values are polled for a bounded time.
+        """
+        want = {"TAIL_OCCUPANCY": 0, "HEAD_OCCUPANCY": 0,
+                "FREE_PAGES": min(self.page_limit, self.page_count)}
+        address = {"TAIL_OCCUPANCY": REG_TAIL_OCCUPANCY, "HEAD_OCCUPANCY": REG_HEAD_OCCUPANCY,
+                   "FREE_PAGES": REG_FREE_PAGES}
+        start = self.cycle
+        while True:
+            seen = {name: await self.read_register(address[name]) for name in want}
+            if seen == want or self.cycle - start > SETTLE_CYCLES:
+                break
+            await self.wait_cycles(100)
+        for name, value in seen.items():
+            if value != want[name]:
+                self.problem(self.cycle, None, f"{name} {want[name]} within {SETTLE_CYCLES} cycles "
+                             "of draining", f"{value}")
+        self.log.info(f"[{self.seed}] after draining: " + ", ".join(f"{k} {v}" for k, v in seen.items())
+                      + f", settled in {self.cycle - start} cycles")
+        return seen
 
     def failure_text(self, headline):
         sb = self.scoreboard

@@ -22,6 +22,13 @@ PUSH_AHEAD = 2
 # Cycles of read reserve kept once bursts queue up, so that reads bunched later still fit
 RESERVE_MIN = 64
 
+# A late burst starts this long after its read time-out, 16 cycles past the deadline
+LATE_AFTER_TIMEOUT = 8
+TIMEOUT_GRACE = 16
+
+# ID of a B that no write can have, since every write uses AWID 0
+FOREIGN_BID = 7
+
 
 @dataclass
 class ShimConfig:
@@ -36,6 +43,16 @@ class ShimConfig:
     short_burst_at: tuple = ()
     unknown_id_at: tuple = ()
     replay_after_reset: bool = False
+    unknown_b_at: tuple = ()
+    long_burst_at: tuple = ()
+    late_burst_at: tuple = ()
+    drop_b_at: tuple = ()
+    respond_after_reset: bool = False
+
+
+def queue_of(data):
+    """Queue number that the testbench writes into every cell's data."""
+    return (data >> 32) & 0x1FF
 
 
 class ReadBurst:
@@ -285,7 +302,8 @@ class DramShim:
         self.aw_sink = AxiAWSink(bus.write.aw, clock, reset, reset_active_level=False)
         self.w_sink = AxiWSink(bus.write.w, clock, reset, reset_active_level=False)
         self.ar_sink = AxiARSink(bus.read.ar, clock, reset, reset_active_level=False)
-        response_reset = None if self.config.replay_after_reset else reset
+        unreset = self.config.replay_after_reset or self.config.respond_after_reset
+        response_reset = None if unreset else reset
         self.r_source = AxiRSource(bus.read.r, clock, response_reset, reset_active_level=False)
         self.b_source = AxiBSource(bus.write.b, clock, response_reset, reset_active_level=False)
         self.monitors = ()
@@ -314,6 +332,7 @@ class DramShim:
         self.responses = deque()
         self.writes_outstanding = 0
         self.write_count_total = 0
+        self.writes_completed = 0
         self.write_latency_step = 0
         self.read_count_total = 0
         self.dropped_ids = set()
@@ -330,6 +349,12 @@ class DramShim:
         self.finished_sequence = -1
         self.in_reset = True
         self.unwritten_reads = 0
+        self.readable = {}
+        self.write_events = []
+        self.read_events = []
+        self.late_bursts = []
+        self.extra_beats = deque()
+        self.maybe_poisoned = set()
         self.new_counts()
         self.task = cocotb.start_soon(self._run())
 
@@ -338,7 +363,7 @@ class DramShim:
             ("read_bursts", "write_bursts", "read_beats", "read_slverr", "read_decerr",
              "read_error_bursts", "write_slverr", "write_decerr", "dropped_bursts",
              "short_bursts", "unknown_ids", "late_beats", "late_bursts", "late_b",
-             "reordered_bursts", "write_beats"), 0)
+             "reordered_bursts", "write_beats", "dropped_b", "long_bursts"), 0)
 
     def configure(self, mode, dram_base=None, page_limit=None):
         self.mode = mode
@@ -354,7 +379,12 @@ class DramShim:
         return int(get_sim_time("ps")) // self.period
 
     def is_poisoned(self, cell):
-        return cell.serial in self.poisoned
+        """True or False, or None for a cell of a block whose write response never came."""
+        if cell.serial in self.poisoned:
+            return True
+        if cell.serial in self.maybe_poisoned:
+            return None
+        return False
 
     @property
     def violations(self):
@@ -388,6 +418,10 @@ class DramShim:
             return low + self.write_latency_step % (high - low + 1)
         if isinstance(setting, int):
             return max(low, min(high, last_beat + setting))
+        if isinstance(setting, (list, tuple)):
+            # One latency per write in issue order, the last repeated
+            index = min(self.writes_completed - 1, len(setting) - 1)
+            return max(low, min(high, last_beat + setting[index]))
         return self.rng.randint(low, high)
 
     def error_resp(self):
@@ -405,6 +439,9 @@ class DramShim:
         if len(self.reads) >= MAX_READS_OUTSTANDING:
             self.checker.violation(now, f"AR id {burst_id}: more than {MAX_READS_OUTSTANDING} reads")
         beats = length + 1
+        stored = self.memory.read(address, CELL_BYTES) if address in self.serial_at else None
+        if stored is not None:
+            self.read_events.append((now, queue_of(int.from_bytes(stored, "little")), address))
         if self.trace is not None:
             self.trace.write(f"{now} {beats}\n")
         eager_finish = self.note_read_demand(now, beats)
@@ -415,6 +452,10 @@ class DramShim:
         poisoned_page = False
         if place is not None:
             poisoned_page = self.page_poison.read(place[0], place[1])
+            if not self.readable.get(address, False):
+                self.checker.violation(now, f"AR id {burst_id}: block at 0x{address:x} read again "
+                                       "without a write since its last read")
+            self.readable[address] = False
         if self.rng.random() < self.config.read_error_burst_rate:
             burst.resp = self.error_resp()
             self.counts["read_error_bursts"] += 1
@@ -422,7 +463,11 @@ class DramShim:
             if self.config.read_error_beat_rate and self.rng.random() < self.config.read_error_beat_rate:
                 burst.beat_resp[beat] = self.error_resp()
         dropped = self.read_count_total in self.config.drop_burst_at
+        late = self.read_count_total in self.config.late_burst_at
         short = self.read_count_total in self.config.short_burst_at
+        if self.read_count_total in self.config.long_burst_at:
+            self.counts["long_bursts"] += 1
+            burst.limit = beats + 1
         if short:
             burst.limit = beats - 1
             self.counts["short_bursts"] += 1
@@ -433,11 +478,17 @@ class DramShim:
                 self.checker.violation(now, f"AR id {burst_id}: beat at 0x{beat_address:x} never written")
                 continue
             error = burst.resp or burst.beat_resp.get(beat, RESP_OKAY)
-            if poisoned_page or error or dropped or beat >= burst.limit:
+            if poisoned_page or error or dropped or late or beat >= burst.limit:
                 self.poisoned.add(self.serial_at[beat_address])
         if dropped:
             self.counts["dropped_bursts"] += 1
             self.dropped_ids.add(burst_id)
+            return
+        if late:
+            self.counts["late_bursts"] += 1
+            self.dropped_ids.add(burst_id)
+            burst.target = burst.deadline + TIMEOUT_GRACE + LATE_AFTER_TIMEOUT
+            self.late_bursts.append(burst)
             return
         self.reads.add(burst)
 
@@ -467,10 +518,14 @@ class DramShim:
                                            int(aw.awsize), int(aw.awburst))
         if burst_id != 0:
             self.checker.violation(now, f"AW id {burst_id}: every write must use AWID 0")
+        for burst in self.reads.bursts:
+            if burst.address == address:
+                self.checker.violation(now, f"AW to 0x{address:x} while read id {burst.id} of that "
+                                       "block is still returning beats")
         self.writes_outstanding += 1
         if self.writes_outstanding > MAX_WRITES_OUTSTANDING:
             self.checker.violation(now, f"more than {MAX_WRITES_OUTSTANDING} writes outstanding")
-        self.write_addresses.append((address, int(aw.awlen) + 1, place))
+        self.write_addresses.append((address, int(aw.awlen) + 1, place, now))
 
     def on_write_beat(self, now, w):
         data = int(w.wdata)
@@ -485,8 +540,9 @@ class DramShim:
 
     def complete_writes(self, now):
         while self.write_addresses and self.write_beats:
-            address, beats, place = self.write_addresses.popleft()
+            address, beats, place, aw_cycle = self.write_addresses.popleft()
             last_beat, burst = self.write_beats.popleft()
+            self.writes_completed += 1
             if len(burst) != beats:
                 self.checker.violation(last_beat, f"write at 0x{address:x}: {len(burst)} beats, LEN gave {beats}")
             for index, (data, user) in enumerate(burst):
@@ -499,6 +555,17 @@ class DramShim:
             if place is not None:
                 generation = self.page_poison.written(place[0], place[1])
                 self.written_blocks.add((place[0], generation, place[1]))
+            self.readable[address] = True
+            if burst:
+                self.write_events.append((aw_cycle, last_beat, queue_of(burst[0][0]), address))
+            if self.writes_completed in self.config.drop_b_at and self.serial_of is not None:
+                # The block's fate after a write time-out is left open, so either status passes
+                self.counts["dropped_b"] += 1
+                for index in range(beats):
+                    serial = self.serial_at.get(address + index * CELL_BYTES)
+                    if serial is not None:
+                        self.maybe_poisoned.add(serial)
+                continue
             resp = RESP_OKAY
             if self.rng.random() < self.config.write_error_rate:
                 resp = self.error_resp()
@@ -528,7 +595,8 @@ class DramShim:
             if (not self.reads and not self.responses and not self.write_addresses
                     and (not self.monitors or release is None or now - release > 2 * RESET_QUIET_CYCLES)
                     and not self.write_beats and self.ar_sink.empty() and self.aw_sink.empty()
-                    and self.w_sink.empty() and not self.config.unknown_id_at):
+                    and self.w_sink.empty() and not self.config.unknown_id_at
+                    and not self.config.unknown_b_at and not self.late_bursts):
                 await First(self.ar_sink.active_event.wait(), self.aw_sink.active_event.wait(),
                             self.w_sink.active_event.wait(), FallingEdge(self.reset))
                 await ReadWrite()
@@ -555,9 +623,13 @@ class DramShim:
         picked = self.reads.pick(sample)
         if picked is not None:
             self.send_beat(*picked)
+        elif self.late_bursts and self.late_bursts[0].target <= sample:
+            self.send_late_beat(self.late_bursts[0])
         elif self.config.unknown_id_at and self.pending_unknown(sample):
             self.send_unknown(sample)
+        b_sent = False
         if self.responses and self.responses[0][0] <= sample:
+            b_sent = True
             _, resp, place, generation = self.responses.popleft()
             self.writes_outstanding -= 1
             if resp == RESP_SLVERR:
@@ -567,6 +639,11 @@ class DramShim:
             if resp and place is not None:
                 self.page_poison.write_failed(place[0], generation, place[1])
             self.b_source.send_nowait(self.BTransaction(bid=0, bresp=resp))
+        due = [c for c in self.config.unknown_b_at if c <= sample]
+        if due and not b_sent:
+            self.config.unknown_b_at = tuple(c for c in self.config.unknown_b_at if c > sample)
+            self.counts["unknown_ids"] += 1
+            self.b_source.send_nowait(self.BTransaction(bid=FOREIGN_BID, bresp=RESP_OKAY))
         for burst in self.reads.missed:
             if burst.eager_finish is not None and burst.eager_finish > burst.deadline:
                 self.checker.violation(now, f"read id {burst.id} from cycle {burst.arrival}: "
@@ -592,16 +669,41 @@ class DramShim:
         self.counts["unknown_ids"] += 1
         self.r_source.send_nowait(self.RTransaction(rid=burst_id, rdata=0, rlast=1, rresp=0, ruser=0))
 
+    def send_late_beat(self, burst):
+        """One beat of a burst that arrives after its read time-out, to be ignored."""
+        address = burst.address + burst.sent * CELL_BYTES
+        data = int.from_bytes(self.memory.read(address, CELL_BYTES), "little")
+        burst.sent += 1
+        last = 1 if burst.sent == burst.beats else 0
+        self.counts["late_beats"] += 1
+        if last:
+            self.late_bursts.remove(burst)
+            self.dropped_ids.discard(burst.id)
+        self.r_source.send_nowait(self.RTransaction(rid=burst.id, rdata=data, rlast=last, rresp=RESP_OKAY,
+                                                    ruser=self.user.get(address, 0)))
+
+    def inject_first_cycle(self):
+        """Push an R beat and a B that reach the manager in the first cycle after reset."""
+        self.counts["late_beats"] += 1
+        self.counts["late_b"] += 1
+        self.r_source.send_nowait(self.RTransaction(rid=AXI_ID_COUNT - 1, rdata=0, rlast=1,
+                                                    rresp=RESP_OKAY, ruser=0))
+        self.b_source.send_nowait(self.BTransaction(bid=0, bresp=RESP_OKAY))
+
     def send_beat(self, burst, index):
         address = burst.address + index * CELL_BYTES
         data = int.from_bytes(self.memory.read(address, CELL_BYTES), "little")
         resp = burst.resp or burst.beat_resp.get(index, RESP_OKAY)
+        if index >= burst.beats:
+            # An extra beat after RLAST, for a read that is no longer outstanding
+            resp = RESP_OKAY
+            self.counts["unknown_ids"] += 1
         if resp == RESP_SLVERR:
             self.counts["read_slverr"] += 1
         elif resp == RESP_DECERR:
             self.counts["read_decerr"] += 1
         self.counts["read_beats"] += 1
-        last = 1 if index == burst.beats - 1 else 0
+        last = 1 if index >= burst.beats - 1 else 0
         if burst.sent == burst.limit:
             latency = self.cycle() + PUSH_AHEAD - burst.arrival
             self.read_latency_max = max(self.read_latency_max, latency)
@@ -633,6 +735,7 @@ class DramShim:
             self.r_source.clear()
             self.b_source.clear()
         self.reads.clear()
+        self.late_bursts = []
         self.responses.clear()
         self.write_addresses.clear()
         self.write_beats.clear()

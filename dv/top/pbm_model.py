@@ -45,6 +45,7 @@ STATUS_NAMES = {
 # Drop causes
 DROP_INVALID = "invalid"
 DROP_FLUSHING = "flushing"
+DROP_BUFFER_FULL = "buffer full"
 
 
 @dataclass(frozen=True)
@@ -126,9 +127,10 @@ class PbmModel:
         self.in_line = deque()
         self.request_index = 0
         self.advance_count = 0
+        self.tail_room = None
         self.counts = dict.fromkeys(
             ("cells_accepted", "cells_stored", "drop_invalid", "drop_flushing",
-             "requests_accepted", "requests_real", "refused_empty", "refused_invalid",
+             "drop_buffer_full", "requests_accepted", "requests_real", "refused_empty", "refused_invalid",
              "refused_flushed", "flushed_in_line"), 0)
         self.stored_per_queue = [0] * len(self.queues)
 
@@ -169,6 +171,12 @@ class PbmModel:
         if queue in self.flushing:
             self.counts["drop_flushing"] += 1
             return DROP_FLUSHING
+        if self.tail_room is not None:
+            # Only set while no page can be taken and nothing leaves the tail
+            if self.tail_room == 0:
+                self.counts["drop_buffer_full"] += 1
+                return DROP_BUFFER_FULL
+            self.tail_room -= 1
         cell = Cell(self.serial, queue, tag & TAG_MASK, data, cycle)
         self.serial += 1
         self.queues[queue].append(cell)

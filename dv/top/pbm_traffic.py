@@ -337,3 +337,80 @@ class FlushWindow:
 
     def arrivals_done(self, cycle):
         return self.phases.arrivals_done(cycle)
+
+
+class Subset(Pattern):
+    """Uniform traffic over a few queues only."""
+
+    name = "subset"
+
+    def __init__(self, queues, rng, members=(1, 2), **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.members = list(members)
+
+    def pick_arrival(self):
+        return self.members[int(self.rng.random() * len(self.members))]
+
+    def departure(self, cycle, available):
+        if self.rng.random() >= self.rate_out:
+            return None
+        ready = [queue for queue in self.members if available.count[queue] > 0]
+        return ready[int(self.rng.random() * len(ready))] if ready else None
+
+
+class Directed:
+    """Cells and requests at given absolute cycles, over an optional background pattern.
+
+    A scripted cell or request takes its cycle; the background fills the
+    other cycles and never touches the scripted queues. Arrivals end at
+    stop_cycle or, without one, when the script is empty.
+    """
+
+    name = "directed"
+
+    def __init__(self, background=None, reserved=(), rng=None):
+        self.background = background
+        self.reserved = set(reserved)
+        self.rng = rng or (background.rng if background is not None else None)
+        self.arrivals = {}
+        self.departures = {}
+        self.start = 0
+        self.stop_cycle = None
+        self.draining = False
+
+    def add_cells(self, cycle, queue, count=1, spacing=1):
+        for index in range(count):
+            self.arrivals[cycle + index * spacing] = queue
+        return cycle + count * spacing
+
+    def add_requests(self, cycle, queue, count=1, spacing=1):
+        for index in range(count):
+            self.departures[cycle + index * spacing] = queue
+        return cycle + count * spacing
+
+    def arrival(self, cycle):
+        queue = self.arrivals.pop(cycle, None)
+        if queue is not None or self.background is None:
+            return queue
+        if self.stop_cycle is not None and cycle >= self.stop_cycle:
+            return None
+        queue = self.background.arrival(cycle)
+        return None if queue in self.reserved else queue
+
+    def departure(self, cycle, available):
+        queue = self.departures.pop(cycle, None)
+        if queue is not None:
+            return queue
+        if self.draining:
+            # Request whatever is left, the scripted queues included
+            return available.ready.choice(self.rng) if available.ready else None
+        if self.background is None:
+            return None
+        queue = self.background.departure(cycle, available)
+        return None if queue in self.reserved else queue
+
+    def arrivals_done(self, cycle):
+        # Entries of cycles in which the port was busy or held are skipped
+        if any(at >= cycle for at in self.arrivals) or any(at >= cycle for at in self.departures):
+            return False
+        return self.background is None or (self.stop_cycle is not None and cycle >= self.stop_cycle)

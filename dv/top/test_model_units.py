@@ -7,11 +7,12 @@ import pytest
 
 from pbm_memory import (ContractChecker, PagePoison, ReadBurst, ReadScheduler, StallPattern,
                         check_stall_pattern)
-from pbm_model import (DROP_INVALID, EGRESS_DELAY, LATENCY_COVER, MODES, READ_LATENCY_MAX, STATUS_EMPTY,
+from pbm_model import (DROP_BUFFER_FULL, DROP_INVALID, EGRESS_DELAY, LATENCY_COVER, MODES, READ_LATENCY_MAX, STATUS_EMPTY,
                        STATUS_FLUSHED, STATUS_INVALID, STATUS_OK, STATUS_POISONED, PbmModel,
                        decode_address, dram_address, output_user)
 from pbm_scoreboard import Scoreboard
-from pbm_traffic import Availability, FillDrain, HotSpot, Phases, Uniform, pause_bursts
+from pbm_traffic import (Availability, Directed, FillDrain, HotSpot, Phases, Subset, Uniform,
+                         pause_bursts)
 
 
 # Model rules
@@ -287,6 +288,49 @@ def test_scoreboard_poison_oracle():
     scoreboard.output_transfer(first.exit_cycle + 4, 0, 1, output_user(STATUS_POISONED, 0))
     scoreboard.output_transfer(second.exit_cycle + 4, 78, 1, output_user(STATUS_POISONED, 6))
     assert [f.kind for f in scoreboard.failures] == ["status"]
+
+
+def test_scoreboard_either_status():
+    model = PbmModel(2)
+    scoreboard = Scoreboard(model, poison_oracle=lambda cell: None)
+    for cycle in range(3):
+        model.accept_cell(cycle, 1, 5 + cycle, 77 + cycle)
+    for cycle in range(4, 7):
+        model.step(cycle, 1)
+    cycle = 7
+    while model.expected[-1].exit_cycle is None:
+        cycle += 1
+        model.step(cycle)
+    first, second, third = model.expected
+    scoreboard.output_transfer(first.exit_cycle + 4, 77, 1, output_user(STATUS_OK, 5))
+    scoreboard.output_transfer(second.exit_cycle + 4, 0, 1, output_user(STATUS_POISONED, 0))
+    scoreboard.output_transfer(third.exit_cycle + 4, 0, 1, output_user(STATUS_EMPTY, 0))
+    assert [f.kind for f in scoreboard.failures] == ["status"]
+
+
+def test_tail_room_drops_as_buffer_full():
+    model = PbmModel(0)
+    model.tail_room = 2
+    results = [model.accept_cell(cycle, 4, cycle, cycle) for cycle in range(4)]
+    assert results[2:] == [DROP_BUFFER_FULL, DROP_BUFFER_FULL]
+    assert model.counts["drop_buffer_full"] == 2 and len(model.queues[4]) == 2
+    model.tail_room = None
+    assert model.accept_cell(9, 4, 9, 9) is not DROP_BUFFER_FULL
+
+
+def test_directed_traffic_keeps_reserved_queues_out():
+    rng = random.Random("directed-sage")
+    traffic = Directed(Subset(512, rng, members=(1, 7), rate_in=1.0, rate_out=1.0), reserved=(7,))
+    traffic.add_cells(100, 7, 3)
+    traffic.add_requests(105, 7)
+    available = Availability(512)
+    arrivals = [traffic.arrival(cycle) for cycle in range(95, 110)]
+    assert arrivals[5:8] == [7, 7, 7]
+    assert all(queue in (None, 1) for index, queue in enumerate(arrivals) if not 5 <= index < 8)
+    assert traffic.departure(105, available) == 7
+    assert not traffic.arrivals_done(110)
+    traffic.stop_cycle = 110
+    assert traffic.arrivals_done(110) and traffic.arrival(111) is None
 
 
 # Memory shim rules

@@ -2,11 +2,11 @@
 
 import cocotb
 
-from pbm_env import (REG_HEAD_OCCUPANCY, REG_HIGH_WATERMARK, REG_LAZY_THRESHOLD, fill_cycles,
-                     run_case, seed_name)
+from pbm_env import (REG_HEAD_OCCUPANCY, REG_HIGH_WATERMARK, REG_LAZY_THRESHOLD, PbmEnv,
+                     fill_cycles, run_case, seed_name)
 from pbm_memory import ShimConfig
 from pbm_model import MODES
-from pbm_traffic import Alternating, FillDrain, Single, Uniform
+from pbm_traffic import Alternating, Directed, FillDrain, Pattern, Single, Uniform
 
 PAUSE_START = 20_000
 PAUSE_CYCLES = 5_000
@@ -142,3 +142,62 @@ async def dr10_fill_drain_limits_mode0(dut):
 async def dr10_fill_drain_limits_mode1(dut):
     """DR-10/DR-12: fill-then-drain with the memory at its latency and stall limits, mode 1."""
     await fill_drain_at_limits(dut, "dr10-fill-drain-mode1", 1, "elm")
+
+
+@cocotb.test()
+async def dr14_flush_deep_backlog(dut):
+    """DR-14: 3,000 requests of queue 7, one of each of 300 other queues, one more of queue 7, then a flush of queue 7."""
+    env = PbmEnv(dut, seed_name("dr14-flush-deep-backlog", "fennel"), mode=0)
+    await env.start()
+    deep, others, requests = 7, list(range(8, 308)), 3_000
+    traffic = Directed(rng=env.rng)
+    env.traffic = traffic
+    cycle = traffic.add_cells(env.cycle + 10, deep, requests + 1)
+    for queue in others:
+        cycle = traffic.add_cells(cycle, queue)
+    cycle = traffic.add_requests(cycle + 10, deep, requests)
+    for queue in others:
+        cycle = traffic.add_requests(cycle, queue)
+    cycle = traffic.add_requests(cycle, deep)
+    while env.cycle < cycle + 2:
+        await env.wait_cycles(10)
+    pending = sum(1 for entry in env.model.in_line if entry.queue == deep)
+    head = await env.read_register(REG_HEAD_OCCUPANCY)
+    env.log.info(f"[{env.seed}] {pending} requests of queue {deep} in the delay line, head occupancy "
+                 f"{head}; flushing queue {deep}")
+    write_cycle, ended = await env.flush_queue(deep, traffic,
+                                               timeout=2 * MODES[0].cell_delay + 2 * requests)
+    env.log.info(f"[{env.seed}] flush written in cycle {write_cycle}, seen ended by cycle {ended}")
+    await env.drain()
+    await env.check_end()
+
+
+class Prefill(Pattern):
+    """Round-robin arrivals giving every queue the same count, then uniform traffic."""
+
+    name = "prefill"
+
+    def __init__(self, queues, rng, per_queue, **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.left = per_queue * queues
+        self.next_queue = 0
+
+    def pick_arrival(self):
+        if not self.left:
+            return super().pick_arrival()
+        self.left -= 1
+        queue = self.next_queue
+        self.next_queue = (queue + 1) % self.queues
+        return queue
+
+
+@cocotb.test()
+async def dr17_write_stalls_full_tail_mode1(dut):
+    """DR-17: mode 1, 15 tail cells in each of 256 queues, WREADY and AWREADY held low 16 cycles in every window."""
+    mode = MODES[1]
+    per_queue = mode.block - 1
+    fill = int(per_queue * mode.queues / 0.977) + 100
+    env = await run_case(dut, seed_name("dr17-write-stalls-mode1", "fennel"), 1,
+                         lambda queues, rng: Prefill(queues, rng, per_queue), 12_000, fill=fill,
+                         shim=ShimConfig(read_latency="random", write_latency="max", stall="max"))
+    env.log.info(f"[{env.seed}] TAIL_HIGH_WATER {env.tail_high} against the bound {mode.tail_bound}")

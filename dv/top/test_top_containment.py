@@ -1,0 +1,459 @@
+"""Use case 4: faults and flushes stay contained to the queue or block they hit."""
+
+import cocotb
+
+from pbm_env import (COUNTER_ADDRESS, REG_ERROR_STATUS, REG_HIGH_WATERMARK,
+                     REG_LAZY_THRESHOLD, REG_STATUS, PbmEnv, TestFailure, run_case, seed_name)
+from pbm_memory import ShimConfig, queue_of
+from pbm_model import MODES, PAGE_COUNT, SLOTS, STATUS_NAMES
+from pbm_traffic import Directed, Single, Subset, Uniform
+
+FLUSHED_QUEUE = 7
+EMPTY_QUEUE = 300
+BACKGROUND = (1, 2)
+BACKGROUND_LOAD = 0.3
+STATUS_PAGES_EXHAUSTED = 1 << 3
+ERROR_PAGES_EXHAUSTED = 1 << 7
+ERROR_WRITE_TIMEOUT = 1 << 5
+
+# Path from a grant to ARVALID as built: routing 3, page lookup 4, append 2, reservation 1, AR 1
+GRANT_TO_AR = 11
+
+
+async def start(dut, name, default_seed, mode=0, shim=None, lazy=None):
+    env = PbmEnv(dut, seed_name(name, default_seed), mode=0, shim=shim)
+    await env.start()
+    if mode:
+        await env.set_mode(mode)
+    if lazy is not None:
+        await env.write_register(REG_LAZY_THRESHOLD, lazy)
+        await env.write_register(REG_HIGH_WATERMARK, lazy)
+    return env
+
+
+def background_traffic(env, members=BACKGROUND, load=BACKGROUND_LOAD, reserved=(FLUSHED_QUEUE,)):
+    pattern = Subset(env.model.mode.queues, env.rng, members=members, rate_in=load, rate_out=load)
+    traffic = Directed(pattern, reserved=reserved)
+    env.traffic = traffic
+    return traffic
+
+
+async def wait_until(env, cycle):
+    while env.cycle < cycle:
+        await env.wait_cycles(1)
+
+
+async def flush_at(env, traffic, queue, effective):
+    """Write FLUSH so that it takes effect in the given cycle; return the cycle it took effect."""
+    await wait_until(env, effective - 4)
+    write_cycle, ended = await env.flush_queue(queue, traffic)
+    return write_cycle + 1, ended
+
+
+async def finish(env, traffic, settle=0):
+    """Stop the background, request what is left, drain and run the end checks."""
+    traffic.stop_cycle = env.cycle
+    traffic.draining = True
+    await env.wait_cycles(settle)
+    await env.drain()
+    await env.check_end()
+
+
+def writes_of(env, queue, after):
+    return [aw for aw, _, owner, _ in env.shim.write_events if owner == queue and aw >= after]
+
+
+def reads_of(env, queue, after):
+    return [ar for ar, owner, _ in env.shim.read_events if owner == queue and ar >= after]
+
+
+# Flush under traffic
+
+@cocotb.test()
+async def flush_during_write_burst(dut):
+    """Flush a queue while one of its blocks is on the W channel, with its requests in flight."""
+    env = await start(dut, "flush-write-burst", "rowan", lazy=0)
+    members = BACKGROUND + (FLUSHED_QUEUE, FLUSHED_QUEUE)
+    pattern = Subset(MODES[0].queues, env.rng, members=members, rate_in=0.6, rate_out=0.3)
+    traffic = Directed(pattern)
+    env.traffic = traffic
+    await env.wait_cycles(3_000)
+    first_beat = True
+    while True:
+        await env.wait_cycles(1)
+        if int(dut.m_axi_wvalid.value):
+            if first_beat and queue_of(int(dut.m_axi_wdata.value)) == FLUSHED_QUEUE:
+                break
+            first_beat = bool(int(dut.m_axi_wready.value) and int(dut.m_axi_wlast.value))
+    seen = env.cycle
+    traffic.reserved.add(FLUSHED_QUEUE)
+    pending = sum(1 for entry in env.model.in_line if entry.queue == FLUSHED_QUEUE)
+    write_cycle, ended = await env.flush_queue(FLUSHED_QUEUE, traffic)
+    env.log.info(f"[{env.seed}] first W beat of queue {FLUSHED_QUEUE} in cycle {seen}, flush in effect "
+                 f"from cycle {write_cycle + 1}, ended by {ended}; {pending} requests in the delay line")
+    traffic.reserved.discard(FLUSHED_QUEUE)
+    await env.wait_cycles(2_000)
+    await finish(env, traffic)
+    if pending == 0 or env.model.counts["flushed_in_line"] == 0:
+        raise TestFailure(f"[{env.seed}] no request of the flushed queue was in the delay line")
+
+
+@cocotb.test()
+async def flush_racing_transfers(dut):
+    """Flush a queue below the lazy threshold, where its cells reach the head by transfers only."""
+    env = await start(dut, "flush-racing-transfers", "rowan")
+    members = BACKGROUND + (FLUSHED_QUEUE,)
+    pattern = Subset(MODES[0].queues, env.rng, members=members, rate_in=0.4, rate_out=0.38)
+    traffic = Directed(pattern)
+    env.traffic = traffic
+    results = []
+    for delay in (1_500, 1_013):
+        await env.wait_cycles(delay)
+        traffic.reserved.add(FLUSHED_QUEUE)
+        pending = sum(1 for entry in env.model.in_line if entry.queue == FLUSHED_QUEUE)
+        buffered = len(env.model.queues[FLUSHED_QUEUE])
+        write_cycle, ended = await env.flush_queue(FLUSHED_QUEUE, traffic)
+        results.append((write_cycle + 1, ended, pending, buffered))
+        traffic.reserved.discard(FLUSHED_QUEUE)
+    for effective, ended, pending, buffered in results:
+        env.log.info(f"[{env.seed}] flush in effect from cycle {effective}, ended by {ended}: {pending} "
+                     f"requests in the delay line, {buffered} cells not yet requested")
+    writes = env.shim.counts["write_bursts"]
+    await finish(env, traffic)
+    if writes:
+        raise TestFailure(f"[{env.seed}] {writes} DRAM writes below the lazy threshold; the flushes "
+                          "did not race transfers only")
+
+
+@cocotb.test()
+async def flush_sweep_writeback_pick(dut):
+    """Flush a queue in every cycle from its b-th cell to its AW, one episode per cycle."""
+    env = await start(dut, "flush-sweep-writeback", "rowan", lazy=0)
+    traffic = background_traffic(env)
+    block = MODES[0].block
+    await env.wait_cycles(500)
+
+    # Calibrate: the cycle of the AW after b cells in a row
+    start_cycle = env.cycle + 20
+    traffic.add_cells(start_cycle, FLUSHED_QUEUE, block)
+    await wait_until(env, start_cycle + 300)
+    aws = writes_of(env, FLUSHED_QUEUE, start_cycle)
+    if len(aws) != 1:
+        raise TestFailure(f"[{env.seed}] calibration: {len(aws)} writes of queue {FLUSHED_QUEUE}")
+    to_aw = aws[0] - start_cycle
+    await env.flush_queue(FLUSHED_QUEUE, traffic)
+    env.log.info(f"[{env.seed}] b cells from cycle {start_cycle}: AW after {to_aw} cycles")
+
+    outcome = {}
+    for offset in range(block - 1, to_aw + 3):
+        start_cycle = env.cycle + 40
+        traffic.add_cells(start_cycle, FLUSHED_QUEUE, block)
+        effective, ended = await flush_at(env, traffic, FLUSHED_QUEUE, start_cycle + offset)
+        await env.wait_cycles(100)
+        written = writes_of(env, FLUSHED_QUEUE, start_cycle)
+        outcome[effective - start_cycle] = (len(written), ended - effective)
+    env.log.info(f"[{env.seed}] offset from the first cell: (writes, cycles to the end seen) "
+                 f"{outcome}")
+    await finish(env, traffic)
+    if not any(writes for writes, _ in outcome.values()) or all(writes for writes, _ in outcome.values()):
+        raise TestFailure(f"[{env.seed}] the sweep did not cross the writeback pick: {outcome}")
+
+
+async def grant_sweep(env, traffic, offsets, dram, phase=None):
+    """One episode per offset: a request of the flushed queue, then a flush offset cycles later.
+
+    The block is otherwise idle, so the replenisher's decision period is
+    fixed by its count of advance cycles. A refused request to an empty
+    queue starts each episode, and the real request follows at the same
+    point of the period every time. Return the outcome per offset and the
+    phase used.
+    """
+    block = MODES[0].block
+    outcome = {}
+    for offset in offsets:
+        while env.model.in_line:
+            await env.wait_cycles(16)
+        primer = env.cycle + 20
+        traffic.add_requests(primer, EMPTY_QUEUE)
+        # Give the queue one acknowledged block, or one cell for a transfer
+        traffic.add_cells(primer, FLUSHED_QUEUE, block if dram else 1)
+        request = primer + 200
+        events = env.events
+        if phase is None:
+            phase = (events + request - primer) % block
+        request += (phase - (events + request - primer)) % block
+        traffic.add_requests(request, FLUSHED_QUEUE)
+        if offset is None:
+            await wait_until(env, request + 300)
+            reads = reads_of(env, FLUSHED_QUEUE, request)
+            await env.flush_queue(FLUSHED_QUEUE, traffic)
+            outcome["calibration"] = reads[0] - request if reads else None
+            continue
+        effective, ended = await flush_at(env, traffic, FLUSHED_QUEUE, request + offset)
+        reads = reads_of(env, FLUSHED_QUEUE, request)
+        outcome[effective - request] = ("read" if reads else "no read", ended - effective)
+    return outcome, phase
+
+
+async def calibrate_grant(env, traffic):
+    """Cycles from the request to its AR, and to its grant by the architecture's path."""
+    calibration, phase = await grant_sweep(env, traffic, [None], dram=True)
+    to_ar = calibration["calibration"]
+    if to_ar is None:
+        raise TestFailure(f"[{env.seed}] calibration: the request of queue {FLUSHED_QUEUE} read nothing")
+    return to_ar, to_ar - GRANT_TO_AR, phase
+
+
+@cocotb.test()
+async def flush_sweep_grant_read(dut):
+    """Flush a queue with a block in DRAM at each cycle offset from 4 before to 4 after its grant."""
+    env = await start(dut, "flush-sweep-grant-read", "rowan", lazy=0)
+    traffic = Directed(rng=env.rng)
+    env.traffic = traffic
+    to_ar, grant, phase = await calibrate_grant(env, traffic)
+    outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 5), dram=True, phase=phase)
+    env.log.info(f"[{env.seed}] request to AR {to_ar} cycles, grant taken {grant} cycles after the "
+                 f"request; offset from the request: (read, cycles to the end seen) {outcome}")
+    await finish(env, traffic)
+    kinds = {read for read, _ in outcome.values()}
+    if kinds != {"read", "no read"}:
+        raise TestFailure(f"[{env.seed}] the sweep did not cross the grant: {outcome}")
+
+
+@cocotb.test()
+async def flush_sweep_grant_transfer(dut):
+    """Flush a queue served by transfers at each cycle offset around its grant and transfer."""
+    env = await start(dut, "flush-sweep-grant-transfer", "rowan", lazy=0)
+    traffic = Directed(rng=env.rng)
+    env.traffic = traffic
+    to_ar, grant, phase = await calibrate_grant(env, traffic)
+    await env.write_register(REG_LAZY_THRESHOLD, SLOTS - 1)
+    await env.write_register(REG_HIGH_WATERMARK, SLOTS - 1)
+    outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 9), dram=False, phase=phase)
+    env.log.info(f"[{env.seed}] grant taken {grant} cycles after the request; offset from the "
+                 f"request: (read, cycles to the end seen) {outcome}")
+    await finish(env, traffic)
+
+
+# Memory errors
+
+@cocotb.test()
+async def write_errors_around_claims(dut):
+    """Write errors on blocks before they are read and after they are claimed, one queue at 30%."""
+    async def eager(env):
+        await env.write_register(REG_LAZY_THRESHOLD, 0)
+        await env.write_register(REG_HIGH_WATERMARK, 0)
+
+    env = await run_case(dut, seed_name("write-errors-claims", "rowan"), 0,
+                         lambda queues, rng: Single(queues, rng, queue=5, rate_in=0.3, rate_out=0.3),
+                         15_000, fill=200, setup=eager, fixed_delay=False,
+                         shim=ShimConfig(write_latency="sweep", write_error_rate=0.15))
+    poison = env.shim.page_poison
+    failed = {(page, generation, block) for (page, generation), blocks in poison.failed.items()
+              for block in blocks}
+    read = len(failed & poison.read_blocks)
+    claimed = len(failed - poison.read_blocks)
+    env.log.info(f"[{env.seed}] failed writes {len(failed)}: {read} read back, {claimed} claimed; "
+                 f"poisoned outputs {env.scoreboard.poisoned_outputs}")
+    if not read or not claimed:
+        raise TestFailure(f"[{env.seed}] need write errors on read and on claimed blocks: "
+                          f"{read} read, {claimed} claimed")
+
+
+FAULT_LOAD = 0.6
+
+
+def light_uniform(queues, rng):
+    return Uniform(queues, rng, rate_in=FAULT_LOAD, rate_out=FAULT_LOAD)
+
+
+async def contract_fault(dut, name, config, counter, want):
+    env = await run_case(dut, seed_name(name, "rowan"), 0, light_uniform, 10_000, fill=4_000,
+                         shim=config, fixed_delay=False)
+    seen = await env.read_register(COUNTER_ADDRESS[counter])
+    env.log.info(f"[{env.seed}] {counter} {seen}; memory {env.shim.summary()}")
+    if seen != want:
+        raise TestFailure(f"[{env.seed}] {counter} {want}, seen {seen}")
+    return env
+
+
+@cocotb.test()
+async def dr8_unknown_write_response(dut):
+    """DR-8: B transfers with an ID that no write uses are ignored and counted."""
+    await contract_fault(dut, "dr8-unknown-b", ShimConfig(unknown_b_at=(7_000, 9_001, 11_500)),
+                         "CONTRACT_VIOLATIONS", 3)
+
+
+@cocotb.test()
+async def dr8_long_read_burst(dut):
+    """DR-8: a read burst with one beat after RLAST; the extra beat is ignored and counted."""
+    await contract_fault(dut, "dr8-long-burst", ShimConfig(long_burst_at=(30, 200)),
+                         "CONTRACT_VIOLATIONS", 2)
+
+
+@cocotb.test()
+async def dr8_late_read_burst(dut):
+    """DR-8: a read burst that arrives after its time-out lands poisoned, and its beats count as late."""
+    env = await contract_fault(dut, "dr8-late-burst", ShimConfig(late_burst_at=(50,)),
+                               "READ_TIMEOUTS", 1)
+    if env.shim.counts["late_beats"] != MODES[0].block:
+        raise TestFailure(f"[{env.seed}] the late burst was not sent: {env.shim.summary()}")
+
+
+@cocotb.test()
+async def dr8_missing_write_response(dut):
+    """DR-8: a write response that never comes stops writes, and buffered cells still leave."""
+    env = await start(dut, "dr8-missing-b", "rowan", shim=ShimConfig(drop_b_at=(1,)), lazy=0)
+    traffic = Directed(rng=env.rng)
+    env.traffic = traffic
+    block = MODES[0].block
+    begin = env.cycle + 10
+    traffic.add_cells(begin, 5, block)
+    await wait_until(env, begin + 300)
+    timeouts = await env.read_register(COUNTER_ADDRESS["WRITE_TIMEOUTS"])
+    errors = await env.read_register(REG_ERROR_STATUS)
+    writes = env.shim.counts["write_bursts"]
+    env.log.info(f"[{env.seed}] WRITE_TIMEOUTS {timeouts}, ERROR_STATUS 0x{errors:x}, writes {writes}")
+    if timeouts != 1 or not errors & ERROR_WRITE_TIMEOUT:
+        env.problem(env.cycle, 5, "WRITE_TIMEOUTS 1 and ERROR_STATUS bit 5 within 300 cycles of "
+                    "the write", f"WRITE_TIMEOUTS {timeouts}, ERROR_STATUS 0x{errors:x}")
+
+    # Writes stay stopped, cells keep leaving from the tail
+    later = env.cycle + 10
+    traffic.add_cells(later, 6, block)
+    traffic.add_cells(later + block, 5, block)
+    await wait_until(env, later + 400)
+    if env.shim.counts["write_bursts"] != writes:
+        env.problem(env.cycle, None, "no AW after the write time-out",
+                    f"{env.shim.counts['write_bursts'] - writes} more")
+    traffic.add_requests(env.cycle + 10, 5, 2 * block)
+    traffic.add_requests(env.cycle + 10 + 2 * block, 6, block)
+    await env.drain()
+    statuses = {STATUS_NAMES[status]: count for status, count in env.scoreboard.status_counts.items()
+                if count}
+    env.log.info(f"[{env.seed}] output statuses {statuses}")
+    await env.check_end()
+
+
+# Page exhaustion
+
+@cocotb.test()
+async def page_limit_exhaustion_and_recovery(dut):
+    """With 8 pages, writeback waits for pages, and resumes as consumed blocks free them."""
+    env = await start(dut, "page-limit-recovery", "rowan", lazy=0)
+    await env.set_page_limit(8)
+    traffic = Directed(rng=env.rng)
+    env.traffic = traffic
+    block = MODES[0].block
+    queues = list(range(100, 112))
+    cycle = env.cycle + 10
+    for queue in queues:
+        cycle = traffic.add_cells(cycle, queue, block)
+    await wait_until(env, cycle + 400)
+    status = await env.read_register(REG_STATUS)
+    errors = await env.read_register(REG_ERROR_STATUS)
+    written = env.shim.counts["write_bursts"]
+    env.log.info(f"[{env.seed}] 12 blocks on 8 pages: {written} written, STATUS 0x{status:x}, "
+                 f"ERROR_STATUS 0x{errors:x}")
+    if written != 8 or not status & STATUS_PAGES_EXHAUSTED or not errors & ERROR_PAGES_EXHAUSTED:
+        env.problem(env.cycle, None, "8 blocks written, STATUS bit 3 and ERROR_STATUS bit 7 set",
+                    f"{written} written, STATUS 0x{status:x}, ERROR_STATUS 0x{errors:x}")
+
+    # Consume the first eight blocks so that their pages return
+    cycle = env.cycle + 10
+    for queue in queues[:8]:
+        cycle = traffic.add_requests(cycle, queue, block)
+    await wait_until(env, cycle + 1_000)
+    status = await env.read_register(REG_STATUS)
+    written = env.shim.counts["write_bursts"]
+    env.log.info(f"[{env.seed}] after consuming 8 blocks: {written} written, STATUS 0x{status:x}")
+    if written != 12 or status & STATUS_PAGES_EXHAUSTED:
+        env.problem(env.cycle, None, "the 4 waiting blocks written and STATUS bit 3 clear once pages "
+                    "return", f"{written} written, STATUS 0x{status:x}")
+    cycle = env.cycle + 10
+    for queue in queues[8:]:
+        cycle = traffic.add_requests(cycle, queue, block)
+    await env.drain()
+    await env.check_drained()
+    await env.set_page_limit(PAGE_COUNT)
+    await env.check_end()
+
+
+@cocotb.test()
+async def page_exhaustion_buffer_full(dut):
+    """With no page allowed the tail fills, later cells drop as buffer full, and writeback resumes."""
+    env = await start(dut, "page-exhaustion-buffer-full", "rowan")
+    await env.set_page_limit(0)
+    traffic = Directed(rng=env.rng)
+    env.traffic = traffic
+    queues = MODES[0].queues
+    extra = 40
+    env.model.tail_room = SLOTS
+    begin = env.cycle + 10
+    for index in range(SLOTS + extra):
+        traffic.arrivals[begin + index] = (index * 37) % queues
+    end = begin + SLOTS + extra
+    await wait_until(env, end + 50)
+    status = await env.read_register(REG_STATUS)
+    errors = await env.read_register(REG_ERROR_STATUS)
+    full = await env.read_register(COUNTER_ADDRESS["DROP_BUFFER_FULL"])
+    overflow = await env.read_register(COUNTER_ADDRESS["DROP_TAIL_OVERFLOW"])
+    env.log.info(f"[{env.seed}] {SLOTS + extra} cells with no page: DROP_BUFFER_FULL {full}, "
+                 f"DROP_TAIL_OVERFLOW {overflow}, STATUS 0x{status:x}, ERROR_STATUS 0x{errors:x}")
+    if not status & STATUS_PAGES_EXHAUSTED or not errors & ERROR_PAGES_EXHAUSTED:
+        env.problem(env.cycle, None, "STATUS bit 3 and ERROR_STATUS bit 7 set with no page allowed",
+                    f"STATUS 0x{status:x}, ERROR_STATUS 0x{errors:x}")
+    env.model.tail_room = None
+
+    # Allow every page again; writeback must start and the exhaustion clear
+    await env.set_page_limit(PAGE_COUNT)
+    await env.wait_cycles(2_000)
+    status = await env.read_register(REG_STATUS)
+    env.log.info(f"[{env.seed}] pages allowed again: STATUS 0x{status:x}, "
+                 f"writes {env.shim.counts['write_bursts']}")
+    if status & STATUS_PAGES_EXHAUSTED or not env.shim.counts["write_bursts"]:
+        env.problem(env.cycle, None, "writeback resumes and STATUS bit 3 clears",
+                    f"STATUS 0x{status:x}, {env.shim.counts['write_bursts']} writes")
+    traffic.draining = True
+    await env.drain()
+    await env.check_end()
+
+
+# Placeholders
+
+@cocotb.test()
+async def placeholders_at_fixed_delay(dut):
+    """Requests to empty, invalid and flushing queues in mode 1 leave as placeholders at the fixed delay."""
+    env = await start(dut, "placeholders", "rowan", mode=1)
+    mode = MODES[1]
+    members = (3, 4, 5, FLUSHED_QUEUE)
+    pattern = Subset(mode.queues, env.rng, members=members, rate_in=0.5, rate_out=0.45)
+    traffic = Directed(pattern)
+    env.traffic = traffic
+    begin = env.cycle + 20
+    for step in range(40):
+        cycle = begin + 25 * step
+        traffic.add_requests(cycle, mode.queues + step * 6)
+        traffic.add_requests(cycle + 5, 200)
+        traffic.add_cells(cycle + 7, 511 - step)
+    await wait_until(env, begin + 1_200)
+    traffic.reserved.add(FLUSHED_QUEUE)
+    await env.flush_queue(FLUSHED_QUEUE, traffic, probes=3)
+    traffic.reserved.discard(FLUSHED_QUEUE)
+    await env.wait_cycles(500)
+    traffic.stop_cycle = env.cycle
+    traffic.draining = True
+    await env.drain()
+    counts = env.model.counts
+    delays = env.scoreboard.delay_counts
+    env.log.info(f"[{env.seed}] refused: empty {counts['refused_empty']}, invalid "
+                 f"{counts['refused_invalid']}, flushed {counts['refused_flushed']}, flushed in line "
+                 f"{counts['flushed_in_line']}; delays {delays}")
+    wrong = {delay: number for delay, number in delays.items() if delay != mode.cell_delay}
+    if wrong:
+        env.problem(env.cycle, None, f"every output {mode.cell_delay} cycles after its request",
+                    f"{wrong}")
+    for kind in ("refused_empty", "refused_invalid", "refused_flushed", "flushed_in_line"):
+        if not counts[kind]:
+            env.problem(env.cycle, None, f"some {kind.replace('_', ' ')} requests", "none")
+    await env.check_end()

@@ -110,7 +110,7 @@ reordering random within the contract).
 | Request-to-cell delay, mode 2 (use case 2) | constant, at most 140 cycles (136 by design) | not yet measured | no test yet |
 | AXI bursts per departed cell (use case 3) | below 1/20 | not yet measured | no test yet |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | not yet measured | no test yet |
-| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of the read-error, write-error, DR-8 and flush runs | `make test` (`top_memory_*_errors`, `top_dr8_*`, `top_flush_with_reads_in_flight`) |
+| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | not yet measured | no test yet |
 | Setup slack at 400 MHz, slow corner | at least 0 | not yet measured | `make synth` |
 | Mutants caught | 30 drawn, at most 2 waived | 8 drawn so far: 6 killed, 2 waived as equivalent | `make mutants` |
@@ -238,8 +238,32 @@ the `known failures` line without failing.
   Mode 0 passes. Not yet diagnosed.
 - A reset in mid-traffic is followed by one or two head misses several
   thousand cycles later (`top_reset_mid_traffic_mode0`, `_mode2`, which runs
-  mode 0 after the reset, and `top_reset_replayed_responses`). Not yet
-  diagnosed.
+  mode 0 after the reset, `top_reset_replayed_responses` and
+  `top_reset_random_point_mode0`). In the last, a 12-cycle reset at cycle
+  3,976 (seed `sorrel`) is followed by one head miss at cycle 14,884 that
+  holds `deq_ready_o` low for 474 cycles. Not yet diagnosed.
+- Writing `MODE` to 2 once mode 0 traffic has drained trips the lookahead
+  assertion `filled_range_a` about 20 cycles after the write
+  (`top_reset_random_point_mode2`, seed `sorrel`, cycle 9,075). A run with
+  the same steps and no reset fails the same way, so the reset is not the
+  cause. Mode 1 after a reset passes (`top_reset_random_point_mode1`).
+- With `PAGE_LIMIT` at 8 the block keeps at most 8 pages in use but takes new
+  page numbers from the never-used counter, so its AWs name pages 8 to 13,
+  and `FREE_PAGES` reads 32,768 after draining instead of 8
+  (`top_page_limit_exhaustion_and_recovery`, first at cycle 644). The
+  specification calls the limit the number of pages the block may use. The
+  testbench reads it as the region of pages 0 to `PAGE_LIMIT` - 1, which is
+  what an integrator with a smaller DRAM needs. Exhaustion and recovery
+  themselves behave as specified.
+- In mode 1, with 15 tail cells in each of the 256 queues and the memory at
+  its write-stall and write-response limits, no cell is dropped, but 9 head
+  misses occur from about cycle 8,600 on and `TAIL_HIGH_WATER` reaches 4,012
+  against the derived bound of 4,002 (`top_dr17_write_stalls_full_tail_mode1`,
+  seed `fennel`).
+- The specification does not say how the cells of a block whose write
+  response never came leave. The design reads the block back and sends its
+  cells poisoned (`top_dr8_missing_write_response`), and the testbench
+  accepts either status for those cells.
 - At 97.7% load the DR-3 tests no longer make a claimed transfer, so the
   case is not exercised there (`top_dr3_bresp_sweep_during_claimed_transfer`,
   `top_dr3_bresp_max_during_claimed_transfer`). The 30% variant
@@ -261,10 +285,11 @@ the `known failures` line without failing.
   rows, 2 waived as equivalent by reasoning, not yet by eqy). The other
   units' shares are drawn when their own top-level tests all pass. There are
   no coverage or formal targets yet.
-- The directed tests for the Murphi counterexamples are described in
-  `doc/protocol_models.rst` and are not all written yet. DR-14 (a flushed
-  request frees its head slot) is built in head egress but has no directed
-  test.
+- The picks and grants are internal, so the directed tests for the Murphi
+  counterexamples place flushes and write responses by what the ports show
+  (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
+  of a calibration episode less the 11-cycle path of the microarchitecture,
+  which no test measures.
 - While a dropped read burst waits for its deadline, the read IDs behind it
   stay held, because pages return to the free list only in read order.
 - Claims of blocks whose writeback has started re-read the retained tail
