@@ -130,3 +130,25 @@ format:
 format-check:
 	$(call need,verible-verilog-format)
 	verible-verilog-format --verify --inplace $(SV_FILES)
+
+# Synthesize the full-size design and time it at the slow corner
+SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
+SYNTH_RESULTS := $(SYNTH_WORK)/results/asap7/pbm/base
+SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=4
+
+.PHONY: synth
+synth: $(MACRO_LIB)
+	$(call need,yosys)
+	$(call need,openroad)
+	$(call need,sta)
+	@mkdir -p $(SYNTH_WORK)
+	rm -rf $(addprefix $(SYNTH_WORK)/,logs objects reports results report.txt sta.log)
+	$(SYNTH_FLOW) synth
+	@echo "synth: timing the netlist at the WC corner, log in $(SYNTH_WORK)/sta.log"
+	REPORT_LIBS="$$($(SYNTH_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  REPORT_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v REPORT_SDC=$(SYNTH_RESULTS)/1_2_yosys.sdc \
+	  REPORT_FILE=$(SYNTH_WORK)/report.txt \
+	  sta -no_init -no_splash -exit syn/report.tcl > $(SYNTH_WORK)/sta.log 2>&1 \
+	  || { grep -v "^Warning" $(SYNTH_WORK)/sta.log | tail -20; exit 1; }
+	syn/check_report.sh $(SYNTH_WORK)/report.txt
