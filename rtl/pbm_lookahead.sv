@@ -62,6 +62,7 @@ module pbm_lookahead
   logic stage_flushing_q;
   logic stage_commit_same_q;
   queue_t stage_queue_q;
+  logic [MAX_QUEUES-1:0] stage_select_q;
   dl_slot_t stage_slot_q;
 
   // Event stage
@@ -94,9 +95,9 @@ module pbm_lookahead
   assign advance = deq_ready_o && ((occupied_q != '0) || deq_valid_i);
 
   // Register the request
-  // Only the invalid and flushing checks and the same-cycle commit compare
-  // see the request inputs. The requestable count is looked up one cycle
-  // later, from registers.
+  // Only the invalid and flushing checks, the same-cycle commit compare and
+  // a decoder see the request inputs. The staged queue is kept one-hot as
+  // well, so that looking up its counts needs no wide select tree.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
@@ -113,7 +114,27 @@ module pbm_lookahead
       stage_flushing_q <= flush_i.active && (flush_i.queue == deq_queue_i);
       stage_commit_same_q <= commit_valid_i && (commit_i.queue == deq_queue_i);
       stage_queue_q <= deq_queue_i;
+      stage_select_q <= MAX_QUEUES'(1) << deq_queue_i;
       stage_slot_q <= write_slot_q;
+    end
+  end
+
+  // Look up the staged queue
+  logic stage_nonzero;
+  logic stage_several;
+  queue_count_t claim_base;
+  line_count_t pending_base;
+
+  always_comb begin
+    stage_nonzero = 1'b0;
+    stage_several = 1'b0;
+    claim_base = '0;
+    pending_base = '0;
+    for (int unsigned index = 0; index < MAX_QUEUES; index++) begin
+      stage_nonzero = stage_nonzero | (stage_select_q[index] & requestable_nonzero_q[index]);
+      stage_several = stage_several | (stage_select_q[index] & requestable_several_q[index]);
+      claim_base = claim_base | (requestable_q[index] & {QUEUE_COUNT_BITS{stage_select_q[index]}});
+      pending_base = pending_base | (pending_q[index] & {DL_BITS{stage_select_q[index]}});
     end
   end
 
@@ -126,8 +147,7 @@ module pbm_lookahead
   logic stage_real;
   exit_t stage_entry;
 
-  assign stage_visible = stage_commit_same_q ? requestable_several_q[stage_queue_q] :
-      requestable_nonzero_q[stage_queue_q];
+  assign stage_visible = stage_commit_same_q ? stage_several : stage_nonzero;
 
   always_comb begin
     if (!stage_accept_q) begin
@@ -151,18 +171,18 @@ module pbm_lookahead
   // A commit is counted at the end of its cycle. A commit and a claim of one
   // queue in one cycle cancel, and neither is written.
   logic detach;
-  logic requestable_cancel;
-  logic commit_write;
-  logic claim_write;
+  logic [MAX_QUEUES-1:0] commit_hit;
+  logic [MAX_QUEUES-1:0] claim_hit;
   queue_count_t commit_base;
-  queue_count_t claim_base;
 
   assign detach = flush_detach_i && flush_i.active;
-  assign requestable_cancel = commit_valid_i && stage_real && (commit_i.queue == stage_queue_q);
-  assign commit_write = commit_valid_i && !requestable_cancel;
-  assign claim_write = stage_real && !requestable_cancel;
   assign commit_base = requestable_q[commit_i.queue];
-  assign claim_base = requestable_q[stage_queue_q];
+  assign claim_hit = stage_select_q & {MAX_QUEUES{stage_real}};
+
+  always_comb begin
+    commit_hit = '0;
+    commit_hit[commit_i.queue] = commit_valid_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,11 +197,11 @@ module pbm_lookahead
           requestable_q[index] <= '0;
           requestable_nonzero_q[index] <= 1'b0;
           requestable_several_q[index] <= 1'b0;
-        end else if (commit_write && (commit_i.queue == queue_t'(index))) begin
+        end else if (commit_hit[index] && !claim_hit[index]) begin
           requestable_q[index] <= commit_base + 1'b1;
           requestable_nonzero_q[index] <= 1'b1;
           requestable_several_q[index] <= requestable_nonzero_q[index];
-        end else if (claim_write && (stage_queue_q == queue_t'(index))) begin
+        end else if (claim_hit[index] && !commit_hit[index]) begin
           requestable_q[index] <= claim_base - 1'b1;
           requestable_nonzero_q[index] <= requestable_several_q[index];
           requestable_several_q[index] <= claim_base > queue_count_t'(2);
@@ -195,19 +215,15 @@ module pbm_lookahead
   // line. Requests accepted before a flush stay real and pending, and egress
   // answers them at exit. Requests refused as flushed never count, so the
   // flush sees quiet once every real entry of the queue has left.
-  logic pending_cancel;
-  logic pending_add;
-  logic pending_remove;
-  line_count_t pending_add_count;
-  line_count_t pending_remove_count;
-  logic pending_remove_nonzero;
+  logic [MAX_QUEUES-1:0] remove_hit;
+  line_count_t remove_base;
 
-  assign pending_cancel = stage_real && exit_real && (exit_entry.queue == stage_queue_q);
-  assign pending_add = stage_real && !pending_cancel;
-  assign pending_remove = exit_real && !pending_cancel;
-  assign pending_add_count = pending_q[stage_queue_q] + 1'b1;
-  assign pending_remove_count = pending_q[exit_entry.queue] - 1'b1;
-  assign pending_remove_nonzero = pending_q[exit_entry.queue] != line_count_t'(1);
+  assign remove_base = pending_q[exit_entry.queue];
+
+  always_comb begin
+    remove_hit = '0;
+    remove_hit[exit_entry.queue] = exit_real;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,12 +236,12 @@ module pbm_lookahead
         if (clear_i) begin
           pending_q[index] <= '0;
           pending_nonzero_q[index] <= 1'b0;
-        end else if (pending_add && (stage_queue_q == queue_t'(index))) begin
-          pending_q[index] <= pending_add_count;
+        end else if (claim_hit[index] && !remove_hit[index]) begin
+          pending_q[index] <= pending_base + 1'b1;
           pending_nonzero_q[index] <= 1'b1;
-        end else if (pending_remove && (exit_entry.queue == queue_t'(index))) begin
-          pending_q[index] <= pending_remove_count;
-          pending_nonzero_q[index] <= pending_remove_nonzero;
+        end else if (remove_hit[index] && !claim_hit[index]) begin
+          pending_q[index] <= remove_base - 1'b1;
+          pending_nonzero_q[index] <= remove_base != line_count_t'(1);
         end
       end
     end
@@ -372,6 +388,7 @@ module pbm_lookahead
                     detach && commit_valid_i && (commit_i.queue == flush_i.queue))
   `PBM_ASSERT(request_participant_range_a, request_valid_o |-> (request_o.queue <= phantom))
   `PBM_ASSERT(claim_visible_a, stage_real |-> (claim_base != '0))
+  `PBM_ASSERT(select_one_hot_a, stage_accept_q |-> $onehot(stage_select_q))
   `PBM_ASSERT(claim_leaves_commit_a,
               stage_real && stage_commit_same_q |-> (claim_base > queue_count_t'(1)))
 
