@@ -76,9 +76,10 @@ build replaces ``pbm_ram_1r1w`` with a version tiled from
      - The AXI4 manager, write and read records, the landing table, deadlines
        and the quarantine after reset.
    * - ``pbm_head_egress``
-     - ``pbm_head_slots``, ``pbm_head_lists``
-     - Head slot allocation, the per-queue head lists, the head cell RAM,
-       landed flags and the egress pipeline.
+     - ``pbm_head_slots``, ``pbm_head_lists``, ``pbm_head_read_cmds``,
+       ``pbm_head_cells``, ``pbm_head_pipeline``
+     - Head slot allocation, the per-queue head lists, the read command
+       queue, the head cell RAM and landed flags, and the egress pipeline.
    * - ``pbm_regs``
      -
      - APB4 registers, mode control, counters, status and the interrupt.

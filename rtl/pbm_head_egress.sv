@@ -50,40 +50,10 @@ module pbm_head_egress
 
   localparam int unsigned HALF_SLOTS = CELL_SLOTS / 2;
   localparam int unsigned INDEX_BITS = SLOT_BITS - 1;
-  localparam int unsigned OUTPUT_DEPTH = EGRESS_DELAY + 2;
-  localparam int unsigned OUTPUT_COUNT_BITS = $clog2(OUTPUT_DEPTH + 1);
   localparam int unsigned READ_CMD_DEPTH = 4;
   localparam int unsigned READ_CMD_COUNT_BITS = $clog2(READ_CMD_DEPTH + 1);
-  localparam int unsigned READ_CMD_POINTER_BITS = $clog2(READ_CMD_DEPTH);
 
   typedef logic [INDEX_BITS-1:0] index_t;
-
-  typedef struct packed {
-    entry_kind_e kind;
-    queue_t      queue;
-    logic        flushed;
-    logic        missed;
-  } exit_entry_t;
-
-  typedef struct packed {
-    queue_t       queue;
-    cell_status_e status;
-    logic         popped;
-    logic         read;
-    slot_t        slot;
-  } cell_entry_t;
-
-  typedef struct packed {
-    logic       poison;
-    tag_t       tag;
-    cell_data_t data;
-  } cell_word_t;
-
-  typedef struct packed {
-    out_user_t  user;
-    queue_t     dest;
-    cell_data_t data;
-  } out_beat_t;
 
   // Configuration
   block_cells_t block_cells;
@@ -120,6 +90,7 @@ module pbm_head_egress
   slot_count_t free_slots;
 
   // Head lists
+  queue_t pop_queue;
   logic pop_ready;
   slot_t pop_slot;
   logic pop_take;
@@ -142,16 +113,6 @@ module pbm_head_egress
   index_t [1:0] link_read_addr;
   slot_t [1:0] link_data;
 
-  // Cell RAM halves
-  logic [1:0] cell_write_en;
-  index_t [1:0] cell_write_addr;
-  cell_word_t [1:0] cell_write_data;
-  logic [1:0] cell_read_en;
-  index_t cell_read_addr;
-  cell_word_t [1:0] cell_read_data;
-  logic [1:0] landing_write;
-  logic [1:0] transfer_write;
-
   // Appends
   logic landing_half;
   logic cell_half;
@@ -162,59 +123,20 @@ module pbm_head_egress
   logic block_fire;
   slot_t cell_slot;
   logic read_cmd_push_ready;
-  read_cmd_t read_cmd_push;
-  logic [READ_CMD_COUNT_BITS-1:0] read_cmd_count;
-  queue_t read_cmd_queue_q[READ_CMD_DEPTH];
-  logic [READ_CMD_DEPTH-1:0] read_cmd_held_d;
-  logic [READ_CMD_DEPTH-1:0] read_cmd_held_q;
-  logic [READ_CMD_POINTER_BITS-1:0] read_cmd_push_pointer_q;
-  logic [READ_CMD_POINTER_BITS-1:0] read_cmd_pop_pointer_q;
-  logic read_cmd_pop;
   logic read_cmd_flushed;
+  logic [READ_CMD_COUNT_BITS-1:0] read_cmd_count;
 
-  // Landed flags
-  logic [CELL_SLOTS-1:0] landed_d;
-  logic [CELL_SLOTS-1:0] landed_q;
-
-  // Egress pipeline
-  logic wait_valid_d;
-  logic wait_valid_q;
-  exit_entry_t wait_d;
-  exit_entry_t wait_q;
-  logic spare_valid_d;
-  logic spare_valid_q;
-  exit_entry_t spare_d;
-  exit_entry_t spare_q;
-  exit_entry_t arrival;
-  logic land_valid_d;
-  logic land_valid_q;
-  cell_entry_t land_d;
-  cell_entry_t land_q;
-  cell_entry_t land_next;
-  logic land_missed_d;
-  logic land_missed_q;
-  logic data_valid_d;
-  logic data_valid_q;
-  cell_entry_t data_q;
-
-  logic pop_real;
-  logic pop_flushed;
-  logic pop_hold;
-  logic pop_move;
-  logic wait_open;
-  logic land_stall;
-  logic land_open;
-  logic land_move;
-
-  // Output
-  out_beat_t out_beat;
-  out_beat_t out_head;
-  cell_word_t data_word;
-  logic out_push_ready;
-  logic out_fire;
-  logic [OUTPUT_COUNT_BITS-1:0] out_count;
-  logic advance_d;
-  logic advance_q;
+  // Cell RAM and egress
+  logic [CELL_SLOTS-1:0] landed;
+  logic cell_read_en;
+  slot_t cell_read_slot;
+  logic cell_read_poison;
+  tag_t cell_read_tag;
+  cell_data_t cell_read_data;
+  logic free_valid;
+  slot_t free_slot;
+  logic pipeline_quiet;
+  logic pipeline_idle;
 
   // Status
   slot_count_t occupancy_d;
@@ -222,26 +144,6 @@ module pbm_head_egress
   slot_count_t high_water_q;
   slot_count_t awaiting_d;
   slot_count_t awaiting_q;
-  logic [1:0] miss_backlog_d;
-  logic [1:0] miss_backlog_q;
-  logic [1:0] miss_new;
-  egress_events_t events_d;
-  egress_events_t events_q;
-  logic depart_valid_q;
-  queue_t depart_queue_q;
-
-  function automatic logic flush_match(queue_t queue);
-    return flush_i.active && (flush_i.queue == queue);
-  endfunction
-
-  function automatic cell_status_e kind_status(entry_kind_e kind, logic flushed);
-    case (kind)
-      ENTRY_REAL: return flushed ? STATUS_FLUSHED : STATUS_OK;
-      ENTRY_INVALID: return STATUS_INVALID;
-      ENTRY_FLUSHED: return STATUS_FLUSHED;
-      default: return STATUS_EMPTY;
-    endcase
-  endfunction
 
   pbm_head_slots u_slots (
       .clk_i            (clk_i),
@@ -266,14 +168,14 @@ module pbm_head_egress
       .link_read_en_o   (slots_link_read_en),
       .link_read_addr_o (slots_link_read_addr),
       .link_data_i      (link_data),
-      .free_valid_i     (data_valid_q && data_q.popped),
-      .free_slot_i      (data_q.slot),
+      .free_valid_i     (free_valid),
+      .free_slot_i      (free_slot),
       .detach_en_i      (flush_detach_i),
       .detach_head_i    (detach_head),
       .detach_tail_i    (detach_tail),
       .detach_count_i   (detach_count),
       .release_slot_o   (release_slot),
-      .release_landed_i (landed_q[release_slot]),
+      .release_landed_i (landed[release_slot]),
       .reclaim_empty_o  (reclaim_empty),
       .release_valid_o  (release_valid),
       .free_slots_o     (free_slots)
@@ -285,7 +187,7 @@ module pbm_head_egress
       .num_queues_i     (cfg_i.mode_cfg.num_queues),
       .head_target_i    (cfg_i.mode_cfg.head_target),
       .clear_i          (clear_i),
-      .pop_queue_i      (wait_q.queue),
+      .pop_queue_i      (pop_queue),
       .pop_ready_o      (pop_ready),
       .pop_slot_o       (pop_slot),
       .pop_en_i         (pop_take),
@@ -364,304 +266,81 @@ module pbm_head_egress
   assign cell_fire = append_fire && (append_i.kind == APPEND_CELL);
   assign block_fire = append_fire && (append_i.kind == APPEND_BLOCK);
 
-  // Build the read command
-  always_comb begin
-    read_cmd_push.queue  = append_i.queue;
-    read_cmd_push.page   = append_i.page;
-    read_cmd_push.block  = append_i.block;
-    read_cmd_push.poison = append_i.poison;
-    for (int i = 0; i < MAX_BLOCK_CELLS; i++) begin
-      read_cmd_push.slots[i] = (block_cells_t'(i) < block_cells) ? group_slots[i] : '0;
-    end
-  end
-
-  pbm_fifo #(
-      .T    (read_cmd_t),
+  pbm_head_read_cmds #(
       .DEPTH(READ_CMD_DEPTH)
-  ) u_read_cmd (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .push_valid_i(block_fire),
-      .push_ready_o(read_cmd_push_ready),
-      .push_data_i (read_cmd_push),
-      .pop_valid_o (read_cmd_valid_o),
-      .pop_ready_i (read_cmd_ready_i),
-      .pop_data_o  (read_cmd_o),
-      .count_o     (read_cmd_count)
+  ) u_read_cmds (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .block_cells_i   (block_cells),
+      .push_valid_i    (block_fire),
+      .push_ready_o    (read_cmd_push_ready),
+      .queue_i         (append_i.queue),
+      .page_i          (append_i.page),
+      .block_i         (append_i.block),
+      .poison_i        (append_i.poison),
+      .group_slots_i   (group_slots),
+      .read_cmd_valid_o(read_cmd_valid_o),
+      .read_cmd_ready_i(read_cmd_ready_i),
+      .read_cmd_o      (read_cmd_o),
+      .flush_queue_i   (flush_i.queue),
+      .flush_held_o    (read_cmd_flushed),
+      .count_o         (read_cmd_count)
   );
 
-  // Track the queues of waiting read commands
-  // The FIFO is in order, so a shadow ring with its own pointers tracks the
-  // queue of every entry for the flush quiet report.
-  assign read_cmd_pop = read_cmd_valid_o && read_cmd_ready_i;
-
-  always_comb begin
-    read_cmd_held_d = read_cmd_held_q;
-    if (read_cmd_pop) begin
-      read_cmd_held_d[read_cmd_pop_pointer_q] = 1'b0;
-    end
-    if (block_fire) begin
-      read_cmd_held_d[read_cmd_push_pointer_q] = 1'b1;
-    end
-    if (clear_i) begin
-      read_cmd_held_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_cmd_held_q <= '0;
-      read_cmd_push_pointer_q <= '0;
-      read_cmd_pop_pointer_q <= '0;
-    end else begin
-      read_cmd_held_q <= read_cmd_held_d;
-      if (clear_i) begin
-        read_cmd_push_pointer_q <= '0;
-        read_cmd_pop_pointer_q  <= '0;
-      end else begin
-        if (block_fire) begin
-          read_cmd_push_pointer_q <= read_cmd_push_pointer_q + 1'b1;
-        end
-        if (read_cmd_pop) begin
-          read_cmd_pop_pointer_q <= read_cmd_pop_pointer_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (block_fire) begin
-      read_cmd_queue_q[read_cmd_push_pointer_q] <= append_i.queue;
-    end
-  end
-
-  always_comb begin
-    read_cmd_flushed = 1'b0;
-    for (int i = 0; i < READ_CMD_DEPTH; i++) begin
-      if (read_cmd_held_q[i] && (read_cmd_queue_q[i] == flush_i.queue)) begin
-        read_cmd_flushed = 1'b1;
-      end
-    end
-  end
-
-  // Split the cell RAM by slot parity
-  for (genvar h = 0; h < 2; h++) begin : g_cell_half
-    assign landing_write[h] = landing_valid_i && (landing_half == 1'(h));
-    assign transfer_write[h] = cell_fire && (cell_half == 1'(h));
-    assign cell_write_en[h] = landing_write[h] || transfer_write[h];
-    assign cell_write_addr[h] = landing_write[h] ? landing_i.slot[SLOT_BITS-1:1] :
-        cell_slot[SLOT_BITS-1:1];
-    assign cell_write_data[h] = landing_write[h] ?
-        cell_word_t'({landing_i.poison, landing_i.tag, landing_i.data}) :
-        cell_word_t'({append_i.poison, append_i.tag, append_i.data});
-    assign cell_read_en[h] = land_move && land_q.read && (land_q.slot[0] == 1'(h));
-
-    pbm_ram_1r1w #(
-        .DEPTH(HALF_SLOTS),
-        .WIDTH($bits(cell_word_t))
-    ) u_cell (
-        .clk_i       (clk_i),
-        .write_en_i  (cell_write_en[h]),
-        .write_addr_i(cell_write_addr[h]),
-        .write_data_i(cell_write_data[h]),
-        .read_en_i   (cell_read_en[h]),
-        .read_addr_i (cell_read_addr),
-        .read_data_o (cell_read_data[h])
-    );
-
-    `PBM_ASSERT_NEVER(cell_write_clash_a, landing_write[h] && transfer_write[h])
-    `PBM_ASSERT_NEVER(cell_read_written_a,
-                      cell_read_en[h] && cell_write_en[h] && (cell_read_addr == cell_write_addr[h]))
-  end
-
-  assign cell_read_addr = land_q.slot[SLOT_BITS-1:1];
-
-  // Update the landed flags
-  // Group slots are marked unlanded as they are prefetched, so a block
-  // reservation writes no flag.
-  always_comb begin
-    landed_d = landed_q;
-    for (int h = 0; h < 2; h++) begin
-      if (fill_valid[h]) begin
-        landed_d[fill_slots[h]] = 1'b0;
-      end
-    end
-    if (landing_valid_i) begin
-      landed_d[landing_i.slot] = 1'b1;
-    end
-    if (clear_i) begin
-      landed_d = '1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      landed_q <= '1;
-    end else begin
-      landed_q <= landed_d;
-    end
-  end
-
-  // Pop the head slot
-  // The flush status of an exit is taken as it leaves the delay line. A real
-  // exit whose list is still empty waits here for its append, unless a
-  // flush of its queue starts, because the flush stops that append.
-  assign pop_real = wait_valid_q && (wait_q.kind == ENTRY_REAL);
-  assign pop_flushed = wait_q.flushed || (flush_match(wait_q.queue) && !pop_ready);
-  assign pop_hold = pop_real && !pop_ready && !pop_flushed;
-  assign pop_move = wait_valid_q && !pop_hold && land_open;
-  assign pop_take = pop_move && pop_real && pop_ready;
-  assign wait_open = !wait_valid_q || pop_move;
-
-  always_comb begin
-    land_next.queue  = wait_q.queue;
-    land_next.status = kind_status(wait_q.kind, pop_flushed);
-    land_next.popped = pop_take;
-    land_next.read   = pop_take && !pop_flushed;
-    land_next.slot   = pop_slot;
-  end
-
-  // Hold an exit in the skid entry
-  // advance_o is registered, so one exit can arrive in the cycle a stall
-  // begins. It waits in the spare entry.
-  assign arrival = '{
-          kind: exit_i.kind,
-          queue: exit_i.queue,
-          flushed: flush_match(exit_i.queue),
-          missed: 1'b0
-      };
-
-  always_comb begin
-    wait_valid_d  = wait_valid_q;
-    wait_d        = wait_q;
-    spare_valid_d = spare_valid_q;
-    spare_d       = spare_q;
-    if (wait_open) begin
-      if (spare_valid_q) begin
-        wait_valid_d  = 1'b1;
-        wait_d        = spare_q;
-        spare_valid_d = exit_valid_i;
-        spare_d       = arrival;
-      end else begin
-        wait_valid_d  = exit_valid_i;
-        wait_d        = arrival;
-        spare_valid_d = 1'b0;
-      end
-    end else begin
-      wait_d.flushed = pop_flushed;
-      wait_d.missed  = wait_q.missed || pop_hold;
-      if (exit_valid_i) begin
-        spare_valid_d = 1'b1;
-        spare_d       = arrival;
-      end
-    end
-  end
-
-  // Check the landing and read the cell
-  // A slot landing in this very cycle is read in the next, because the RAM
-  // returns the old word.
-  assign land_stall = land_valid_q && land_q.popped && !landed_q[land_q.slot];
-  assign land_open  = !land_valid_q || !land_stall;
-  assign land_move  = land_valid_q && !land_stall;
-
-  always_comb begin
-    land_valid_d  = land_valid_q;
-    land_d        = land_q;
-    land_missed_d = 1'b1;
-    if (land_open) begin
-      land_valid_d  = pop_move;
-      land_d        = land_next;
-      land_missed_d = wait_q.missed;
-    end
-  end
-
-  assign data_valid_d = land_move;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_valid_q  <= 1'b0;
-      spare_valid_q <= 1'b0;
-      land_valid_q  <= 1'b0;
-      data_valid_q  <= 1'b0;
-    end else begin
-      wait_valid_q  <= wait_valid_d;
-      spare_valid_q <= spare_valid_d;
-      land_valid_q  <= land_valid_d;
-      data_valid_q  <= data_valid_d;
-    end
-  end
-
-  // Stage payloads are qualified by their valid flags
-  always_ff @(posedge clk_i) begin
-    wait_q <= wait_d;
-    spare_q <= spare_d;
-    land_q <= land_d;
-    land_missed_q <= land_missed_d;
-    if (land_move) begin
-      data_q <= land_q;
-    end
-  end
-
-  // Select the cell or placeholder
-  assign data_word = cell_read_data[data_q.slot[0]];
-
-  always_comb begin
-    out_beat.dest = data_q.queue;
-    if (data_q.read) begin
-      out_beat.data = data_word.data;
-      out_beat.user.tag = data_word.tag;
-      out_beat.user.status = data_word.poison ? STATUS_POISON : STATUS_OK;
-    end else begin
-      out_beat.data = '0;
-      out_beat.user.tag = '0;
-      out_beat.user.status = data_q.status;
-    end
-  end
-
-  pbm_fifo #(
-      .T    (out_beat_t),
-      .DEPTH(OUTPUT_DEPTH)
-  ) u_output (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(data_valid_q),
-      .push_ready_o(out_push_ready),
-      .push_data_i (out_beat),
-      .pop_valid_o (m_axis_tvalid_o),
-      .pop_ready_i (m_axis_tready_i),
-      .pop_data_o  (out_head),
-      .count_o     (out_count)
+  pbm_head_cells u_cells (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .landing_valid_i  (landing_valid_i),
+      .landing_i        (landing_i),
+      .transfer_valid_i (cell_fire),
+      .transfer_half_i  (cell_half),
+      .transfer_slot_i  (cell_slot),
+      .transfer_poison_i(append_i.poison),
+      .transfer_tag_i   (append_i.tag),
+      .transfer_data_i  (append_i.data),
+      .fill_valid_i     (fill_valid),
+      .fill_slot_i      (fill_slots),
+      .read_en_i        (cell_read_en),
+      .read_slot_i      (cell_read_slot),
+      .read_poison_o    (cell_read_poison),
+      .read_tag_o       (cell_read_tag),
+      .read_data_o      (cell_read_data),
+      .landed_o         (landed)
   );
 
-  assign m_axis_tdata_o = out_head.data;
-  assign m_axis_tdest_o = out_head.dest;
-  assign m_axis_tuser_o = out_head.user;
-  assign out_fire = m_axis_tvalid_o && m_axis_tready_i;
-
-  // Compute advance
-  // Room is reserved in the output FIFO for every entry in flight plus the
-  // next exit, so egress never has to stop on a full FIFO.
-  always_comb begin
-    int unsigned out_next;
-    int unsigned in_flight;
-    out_next = int'(out_count) + int'(data_valid_q) - int'(out_fire);
-    in_flight = int'(wait_valid_d) + int'(spare_valid_d) + int'(land_valid_d) + int'(data_valid_d);
-    advance_d = !pop_hold && !land_stall && !spare_valid_d && !clear_i &&
-        (out_next + in_flight < OUTPUT_DEPTH);
-  end
-
-  // The pipeline is empty after reset, so egress may advance at once
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      advance_q <= 1'b1;
-    end else begin
-      advance_q <= advance_d;
-    end
-  end
-
-  assign advance_o = advance_q;
+  pbm_head_pipeline u_pipeline (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .exit_valid_i   (exit_valid_i),
+      .exit_i         (exit_i),
+      .advance_o      (advance_o),
+      .pop_queue_o    (pop_queue),
+      .pop_ready_i    (pop_ready),
+      .pop_slot_i     (pop_slot),
+      .pop_en_o       (pop_take),
+      .landed_i       (landed),
+      .read_en_o      (cell_read_en),
+      .read_slot_o    (cell_read_slot),
+      .read_poison_i  (cell_read_poison),
+      .read_tag_i     (cell_read_tag),
+      .read_data_i    (cell_read_data),
+      .free_valid_o   (free_valid),
+      .free_slot_o    (free_slot),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tdest_o (m_axis_tdest_o),
+      .m_axis_tuser_o (m_axis_tuser_o),
+      .depart_valid_o (depart_valid_o),
+      .depart_queue_o (depart_queue_o),
+      .flush_i        (flush_i),
+      .flush_quiet_o  (pipeline_quiet),
+      .events_o       (events_o),
+      .idle_o         (pipeline_idle)
+  );
 
   // Count occupied slots and awaited landings
   always_comb begin
@@ -674,7 +353,7 @@ module pbm_head_egress
       occupancy_d = occupancy_d + block_slots;
       awaiting_d  = awaiting_d + block_slots;
     end
-    if (data_valid_q && data_q.popped) begin
+    if (free_valid) begin
       occupancy_d = occupancy_d - 1'b1;
     end
     if (release_valid) begin
@@ -706,85 +385,24 @@ module pbm_head_egress
   assign head_occupancy_o = occupancy_q;
   assign head_high_water_o = high_water_q;
 
-  // Report events
-  // Two entries can stall for the first time in one cycle, so a miss that
-  // finds the event busy is reported in the following cycle.
-  assign miss_new = 2'(pop_hold && !wait_q.missed) + 2'(land_stall && !land_missed_q);
+  // Report flush quiet and idle
+  assign flush_quiet_o = pipeline_quiet && !read_cmd_flushed;
 
-  always_comb begin
-    logic [1:0] misses;
-    misses = miss_backlog_q + miss_new;
-    events_d.departed = out_fire && ((out_head.user.status == STATUS_OK) ||
-                                     (out_head.user.status == STATUS_POISON));
-    events_d.poison_sent = out_fire && (out_head.user.status == STATUS_POISON);
-    events_d.placeholder_sent = out_fire && (out_head.user.status != STATUS_OK) &&
-        (out_head.user.status != STATUS_POISON);
-    events_d.head_miss = misses != '0;
-    miss_backlog_d = (misses != '0) ? misses - 1'b1 : '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_q       <= '0;
-      miss_backlog_q <= '0;
-      depart_valid_q <= 1'b0;
-      depart_queue_q <= '0;
-    end else begin
-      events_q       <= events_d;
-      miss_backlog_q <= miss_backlog_d;
-      depart_valid_q <= pop_take;
-      if (pop_take) begin
-        depart_queue_q <= wait_q.queue;
-      end
-    end
-  end
-
-  assign events_o = events_q;
-  assign depart_valid_o = depart_valid_q;
-  assign depart_queue_o = depart_queue_q;
-
-  // Report flush quiet
-  assign flush_quiet_o = !(exit_valid_i && (exit_i.kind == ENTRY_REAL) &&
-                           (exit_i.queue == flush_i.queue)) &&
-      !(wait_valid_q && (wait_q.kind == ENTRY_REAL) && (wait_q.queue == flush_i.queue)) &&
-      !(spare_valid_q && (spare_q.kind == ENTRY_REAL) && (spare_q.queue == flush_i.queue)) &&
-      !(land_valid_q && land_q.popped && (land_q.queue == flush_i.queue)) &&
-      !(data_valid_q && data_q.popped && (data_q.queue == flush_i.queue)) && !read_cmd_flushed;
-
-  // Report idle
-  assign idle_o = !wait_valid_q && !spare_valid_q && !land_valid_q && !data_valid_q &&
-      (out_count == '0) && (read_cmd_count == '0) && (awaiting_q == '0) &&
+  assign idle_o = pipeline_idle && (read_cmd_count == '0) && (awaiting_q == '0) &&
       (occupancy_q == '0) && reclaim_empty;
 
   // Assertions
   `PBM_ASSERT_KNOWN(append_valid_known_a, append_valid_i)
-  `PBM_ASSERT_KNOWN(landing_valid_known_a, landing_valid_i)
-  `PBM_ASSERT_KNOWN(exit_valid_known_a, exit_valid_i)
-  `PBM_ASSERT_KNOWN(tready_known_a, m_axis_tready_i)
   `PBM_ASSERT_KNOWN(detach_known_a, flush_detach_i)
-  `PBM_ASSERT(exit_on_advance_a, exit_valid_i |-> advance_o)
-  `PBM_ASSERT_NEVER(exit_idle_a, exit_valid_i && (exit_i.kind == ENTRY_IDLE))
-  `PBM_ASSERT_NEVER(spare_overflow_a, exit_valid_i && spare_valid_q && !wait_open)
-  `PBM_ASSERT(landing_unlanded_a, landing_valid_i |-> !landed_q[landing_i.slot])
   `PBM_ASSERT_NEVER(landing_unexpected_a, landing_valid_i && (awaiting_q == '0))
-  `PBM_ASSERT(transfer_slot_free_a, cell_fire |-> landed_q[cell_slot])
   `PBM_ASSERT_NEVER(reservation_starved_a,
                     append_valid_i && (append_i.kind == APPEND_BLOCK) && (free_slots < block_slots))
   `PBM_ASSERT_NEVER(transfer_starved_a,
                     append_valid_i && (append_i.kind == APPEND_CELL) && (free_slots == '0))
-  `PBM_ASSERT_NEVER(output_overflow_a, data_valid_q && !out_push_ready)
-  `PBM_ASSERT_STABLE(m_axis_stable_a, m_axis_tvalid_o, m_axis_tready_i, {
-                     m_axis_tdata_o, m_axis_tdest_o, m_axis_tuser_o})
-  `PBM_ASSERT(read_cmd_shadow_a, $countones(read_cmd_held_q) == int'(read_cmd_count))
-  `PBM_ASSERT_STABLE(read_cmd_stable_a, read_cmd_valid_o, read_cmd_ready_i, read_cmd_o)
   `PBM_ASSERT(occupancy_range_a, occupancy_q <= slot_count_t'(CELL_SLOTS))
   `PBM_ASSERT(slots_conserved_a,
               {1'b0, occupancy_q} + {1'b0, free_slots} == (SLOT_COUNT_BITS + 1)'(CELL_SLOTS))
   `PBM_ASSERT(awaiting_range_a, awaiting_q <= occupancy_q)
-  `PBM_ASSERT_NEVER(miss_backlog_overflow_a, miss_backlog_q == 2'd3)
   `PBM_ASSERT_NEVER(detach_idle_a, flush_detach_i && !flush_i.active)
-  `PBM_ASSERT_NEVER(
-      clear_busy_a,
-      clear_i && (wait_valid_q || spare_valid_q || land_valid_q || data_valid_q || m_axis_tvalid_o))
 
 endmodule

@@ -5,8 +5,11 @@ rtl/pbm_fifo.sv
 rtl/pbm_append_buffer.sv
 rtl/pbm_find_first.sv
 rtl/pbm_flush_seq.sv
+rtl/pbm_head_cells.sv
 rtl/pbm_head_egress.sv
 rtl/pbm_head_lists.sv
+rtl/pbm_head_pipeline.sv
+rtl/pbm_head_read_cmds.sv
 rtl/pbm_head_slots.sv
 rtl/pbm_ingress.sv
 rtl/pbm_leader_lists.sv
