@@ -2,9 +2,10 @@
 # Draw mutant lines for one unit and append them to the mutant table
 #
 # usage: dv/mutants/draw.sh UNIT COUNT [FILE...]
-# Lines are drawn with shuf from the unit's RTL files, half from control
-# lines and half from data lines, and each line's fault is drawn from the
-# fixed operator list in operators.txt. Rows are only ever added.
+# Lines are drawn with shuf from the unit's RTL files, from control and
+# data lines so that the table stays half control, and each line's fault
+# is drawn from the fixed operator list in operators.txt. Rows are only
+# ever added.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -30,8 +31,12 @@ candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 python3 dv/mutants/candidates.py "$operators" $files > "$candidates"
 
-# Draw half control and half data lines
-control=$(( (count + 1) / 2 ))
+# Draw control lines until they make up half of the table
+rows=$(tail -n +2 "$table" | wc -l)
+controls=$(tail -n +2 "$table" | cut -f3 | grep -c '^control$' || true)
+control=$(( (rows + count + 1) / 2 - controls ))
+(( control < 0 )) && control=0
+(( control > count )) && control=$count
 data=$(( count - control ))
 drawn=$(mktemp)
 { grep -P '^control\t' "$candidates" | shuf -n "$control" --random-source=<(random_source) || true
