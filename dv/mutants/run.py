@@ -1,39 +1,58 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test."""
+"""Apply each mutant of the table to a copy of the RTL and run its test."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
+RTL = ROOT / "rtl"
+TESTS = run_tests.BUILD_ROOT
+
+print_lock = threading.Lock()
 
 
-def copy_tree(destination):
-    if destination.exists():
-        shutil.rmtree(destination)
-    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT, check=True,
-                           capture_output=True, text=True).stdout.split()
-    for name in files:
-        source = ROOT / name
-        if source.is_file():
-            target = destination / name
-            target.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(source, target)
+def say(message):
+    with print_lock:
+        print(message, flush=True)
 
 
-def apply(row, tree):
-    path = tree / row["file"]
+def share_objects():
+    """Let every build, the mutants' included, compile through one ccache."""
+    if not shutil.which("ccache"):
+        return False
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_SLOPPINESS", "include_file_mtime,include_file_ctime,time_macros")
+    return True
+
+
+def can_mount():
+    probe = subprocess.run(["unshare", "--mount", "--propagation", "private", "true"],
+                           capture_output=True)
+    return probe.returncode == 0
+
+
+def apply(row, rtl):
+    path = rtl / Path(row["file"]).relative_to("rtl")
     lines = path.read_text().split("\n")
     matches = [index for index, line in enumerate(lines) if line == row["old"]]
     if not matches:
         return "old text not found"
+
     # Take the copy nearest the line it was drawn from
     drawn = int(row["line"]) - 1
     lines[min(matches, key=lambda index: abs(index - drawn))] = row["new"]
@@ -41,62 +60,162 @@ def apply(row, tree):
     return None
 
 
-def run_test(row, tree, pattern=None):
-    pattern = pattern or f"^{re.escape(row['test'])}$"
-    command = [sys.executable, "dv/run_tests.py", "--filter", pattern, "-j", "4"]
-    env = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"))
-    result = subprocess.run(command, cwd=tree, capture_output=True, text=True, env=env)
-    (tree / "mutant.log").write_text(result.stdout + result.stderr)
-    ends = re.findall(r"^end\s+(.*?)\s+(PASS|XPASS|XFAIL|FAIL|TIMEOUT|CRASH|BUILD|CONFIG)\s+[0-9.]+s",
+def prepare(row, mounted):
+    """Copy the RTL with the fault applied, and give the mutant its own build folder."""
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    if mounted:
+        shutil.copytree(RTL, copy / "rtl")
+        (copy / "tests").mkdir(parents=True)
+        return copy, apply(row, copy / "rtl")
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT, check=True,
+                           capture_output=True, text=True).stdout.split()
+    for name in files:
+        if (ROOT / name).is_file():
+            (copy / name).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(ROOT / name, copy / name)
+    return copy, apply(row, copy / "rtl")
+
+
+def run_tests_command(copy, pattern, mounted):
+    command = [sys.executable, "dv/run_tests.py", "--filter", pattern, "-j", "2"]
+    if not mounted:
+        return command, copy
+
+    # Mount the copy over the tree's own RTL and build folders in a private
+    # namespace. The generated C++ then names the same paths as the
+    # unmutated build, and ccache reuses every object the fault leaves alone.
+    script = (f'mount --bind "{copy / "rtl"}" "{RTL}" && '
+              f'mount --bind "{copy / "tests"}" "{TESTS}" && exec "$@"')
+    return ["unshare", "--mount", "--propagation", "private", "sh", "-c", script, "sh"] + command, ROOT
+
+
+def run_against(row, pattern, mounted):
+    copy, problem = prepare(row, mounted)
+    if problem:
+        return problem, []
+    command, cwd = run_tests_command(copy, pattern, mounted)
+    result = subprocess.run(command, cwd=cwd, capture_output=True, text=True)
+    (copy / "mutant.log").write_text(result.stdout + result.stderr)
+
+    # Drop the mutant's objects and keep its run logs
+    builds = copy / "tests" if mounted else copy / "build" / "tests"
+    for folder in builds.glob("*"):
+        if folder.is_dir() and folder.name != "runs":
+            shutil.rmtree(folder)
+    ends = re.findall(r"^end\s+(\S+)(?: \S+)?\s+(PASS|XPASS|XFAIL|FAIL|TIMEOUT|CRASH|BUILD|CONFIG)\s+[0-9.]+s",
                       result.stdout, re.MULTILINE)
-    if pattern != f"^{re.escape(row['test'])}$":
-        print("\n".join(f"  {name} {outcome}" for name, outcome in ends), flush=True)
+    return None, ends
+
+
+def verdict(ends, expected):
+    """Kill only on a failure of a test that passes on the design."""
     outcomes = [outcome for _, outcome in ends]
-    if not outcomes:
+    if not outcomes or expected - {name for name, _ in ends}:
         return "NOT RUN"
     if "BUILD" in outcomes or "CONFIG" in outcomes:
         return "BUILD ERROR"
-    if "FAIL" in outcomes or "XFAIL" in outcomes:
+    if "FAIL" in outcomes:
         return "KILLED"
-    if all(outcome in ("PASS", "XPASS") for outcome in outcomes):
+    if all(outcome == "PASS" for outcome in outcomes):
         return "SURVIVED"
     return "NOT DECIDED (" + ",".join(sorted(set(outcomes))) + ")"
+
+
+def build_unmutated(tests):
+    """Build each test's design once, unmutated, so the mutants start from its objects."""
+    builds = run_tests.Builds(build_jobs=max(1, (os.cpu_count() or 1) // run_tests.MAX_BUILDS),
+                              build_timeout=run_tests.BUILD_TIMEOUT)
+    keys = {}
+    for test in tests:
+        if test.kind != "pytest":
+            keys.setdefault(test.build_key(), test)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=run_tests.MAX_BUILDS) as pool:
+        results = list(pool.map(builds.get, keys.values()))
+    return all(ok for ok, _, _ in results)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids to run; default every row with a test")
     parser.add_argument("--against", metavar="REGEX", help="run the given rows against every matching test")
+    parser.add_argument("-j", type=int, default=4, metavar="N", help="mutants at once")
     arguments = parser.parse_args()
 
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+    tests, errors = run_tests.discover()
+    if errors:
+        for error in errors:
+            print(f"mutants: test list error {error.name}: {error.detail}")
+        return 1
+    by_name = {test.name: test for test in tests}
+    unknown = [name for name in arguments.ids if name not in {row["id"] for row in rows}]
+    if unknown:
+        print(f"mutants: no row {', '.join(unknown)}")
+        return 1
+
+    # Choose the rows and the tests each one runs
     if arguments.against:
-        for row in rows:
-            if row["id"] in arguments.ids:
-                tree = WORK / row["id"]
-                copy_tree(tree)
-                problem = apply(row, tree)
-                print(f"mutant {row['id']} " + (problem or run_test(row, tree, arguments.against)), flush=True)
-        return 0
-    selected = [row for row in rows if row["test"] != "-" and (not arguments.ids or row["id"] in arguments.ids)]
+        pattern = re.compile(arguments.against)
+        chosen = [test for test in tests if pattern.search(test.name)]
+        selected = [row for row in rows if row["id"] in arguments.ids]
+        plan = {row["id"]: chosen for row in selected}
+    else:
+        selected = [row for row in rows if row["test"] != "-" and (not arguments.ids or row["id"] in arguments.ids)]
+        plan = {row["id"]: [by_name[row["test"]]] if row["test"] in by_name else [] for row in selected}
     if not selected:
         print("mutants: no mutant has a test yet")
         return 1
 
+    # Refuse a killing test that is missing or marked as a known failure
     verdicts = {}
     for row in selected:
-        tree = WORK / row["id"]
-        print(f"mutant {row['id']} {row['file']} {row['operator']} against {row['test']}", flush=True)
-        copy_tree(tree)
-        problem = apply(row, tree)
-        verdict = f"NOT APPLIED ({problem})" if problem else run_test(row, tree)
-        verdicts[row["id"]] = verdict
-        print(f"mutant {row['id']} {verdict}", flush=True)
+        if not arguments.against and not plan[row["id"]]:
+            verdicts[row["id"]] = f"REFUSED (no test named {row['test']})"
+        elif not arguments.against and plan[row["id"]][0].xfail:
+            verdicts[row["id"]] = f"REFUSED ({row['test']} is marked xfail)"
 
-    killed = sum(verdict == "KILLED" for verdict in verdicts.values())
+    mounted = share_objects() and can_mount()
+    start = time.monotonic()
+    needed = {test.name: test for row in selected for test in plan[row["id"]]}
+    print(f"mutants: {len(selected)} rows, {max(1, arguments.j)} at once, "
+          + ("each in a private mount of its RTL copy" if mounted else "each in a full copy of the tree"),
+          flush=True)
+    if mounted and not build_unmutated(needed.values()):
+        print("mutants: the unmutated design does not build")
+        return 1
+
+    def one(row):
+        chosen = plan[row["id"]]
+        pattern = "^(" + "|".join(re.escape(test.name) for test in chosen) + ")$"
+        say(f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']} against "
+            + (arguments.against if arguments.against else row["test"]))
+        problem, ends = run_against(row, pattern, mounted)
+        if problem:
+            return f"NOT APPLIED ({problem})", ends
+        if arguments.against:
+            for name, outcome in ends:
+                note = " (marked xfail, not a kill)" if by_name[name].xfail else ""
+                say(f"  {row['id']} {name} {outcome}{note}")
+        runnable = [test for test in chosen if not test.xfail]
+        return verdict([end for end in ends if not by_name[end[0]].xfail], {test.name for test in runnable}), ends
+
+    runnable = [row for row in selected if row["id"] not in verdicts]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.j)) as pool:
+        futures = {pool.submit(one, row): row for row in runnable}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdicts[row["id"]], _ = future.result()
+            say(f"mutant {row['id']} {verdicts[row['id']]}")
+    if arguments.against:
+        return 0
+
+    killed = sum(result == "KILLED" for result in verdicts.values())
     waived = {row["id"] for row in selected if (row.get("waiver") or "").strip()}
-    survivors = [name for name, verdict in verdicts.items() if verdict != "KILLED" and name not in waived]
-    print(f"mutants: {killed} killed, {len(verdicts) - killed} not killed, {len(waived)} waived")
+    survivors = sorted(name for name, result in verdicts.items() if result != "KILLED" and name not in waived)
+    print(f"mutants: {killed} killed, {len(verdicts) - killed} not killed, {len(waived)} waived, "
+          f"{time.monotonic() - start:.0f}s")
     for name in survivors:
         print(f"mutants: {name} {verdicts[name]}")
     return 1 if survivors else 0
