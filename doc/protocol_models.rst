@@ -495,7 +495,12 @@ flush by what the ports show, one episode per offset in one simulation.
 ``top_flush_sweep_writeback_pick`` flushes in every cycle from the b-th cell
 of queue 7 to 2 cycles after its AW while queues 1 and 2 carry traffic.
 ``top_flush_sweep_grant_read`` and ``top_flush_sweep_grant_transfer`` flush
-in each cycle from 4 before to 4 (read) or 8 (transfer) after the grant,
+in each cycle from 4 before to 12 (read) or 16 (transfer) after the grant,
 taken as the AR of a calibration episode less the 11-cycle path from grant
 to AR in the microarchitecture. They run on an otherwise idle block, so that
-the decision period falls at the same point after every request.
+the decision period falls at the same point after every request. The
+phantom queue can still win the first decision, which moves the grant one
+period later, so the extra 8 offsets keep the grant inside the sweep. With
+seed ``rowan`` the AR came 26 or 34 cycles after the request, and a flush
+between the grant and the AR left the block unread, its request leaving as a
+flushed placeholder.

@@ -19,6 +19,9 @@ ERROR_WRITE_TIMEOUT = 1 << 5
 # Path from a grant to ARVALID as built: routing 3, page lookup 4, append 2, reservation 1, AR 1
 GRANT_TO_AR = 11
 
+# Extra offsets after the estimated grant, since the path above is a budget and not measured
+SPREAD = 8
+
 
 async def start(dut, name, default_seed, mode=0, shim=None, lazy=None):
     env = PbmEnv(dut, seed_name(name, default_seed), mode=0, shim=shim)
@@ -191,7 +194,8 @@ async def grant_sweep(env, traffic, offsets, dram, phase=None):
             continue
         effective, ended = await flush_at(env, traffic, FLUSHED_QUEUE, request + offset)
         reads = reads_of(env, FLUSHED_QUEUE, request)
-        outcome[effective - request] = ("read" if reads else "no read", ended - effective)
+        outcome[effective - request] = (f"AR at {reads[0] - request}" if reads else "no read",
+                                        ended - effective)
     return outcome, phase
 
 
@@ -206,17 +210,18 @@ async def calibrate_grant(env, traffic):
 
 @cocotb.test()
 async def flush_sweep_grant_read(dut):
-    """Flush a queue with a block in DRAM at each cycle offset from 4 before to 4 after its grant."""
+    """Flush a queue with a block in DRAM in each cycle from 4 before to 12 after its estimated grant."""
     env = await start(dut, "flush-sweep-grant-read", "rowan", lazy=0)
     traffic = Directed(rng=env.rng)
     env.traffic = traffic
     to_ar, grant, phase = await calibrate_grant(env, traffic)
-    outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 5), dram=True, phase=phase)
+    outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 5 + SPREAD), dram=True,
+                                   phase=phase)
     env.log.info(f"[{env.seed}] request to AR {to_ar} cycles, grant taken {grant} cycles after the "
                  f"request; offset from the request: (read, cycles to the end seen) {outcome}")
     await finish(env, traffic)
-    kinds = {read for read, _ in outcome.values()}
-    if kinds != {"read", "no read"}:
+    kinds = {read != "no read" for read, _ in outcome.values()}
+    if kinds != {True, False}:
         raise TestFailure(f"[{env.seed}] the sweep did not cross the grant: {outcome}")
 
 
@@ -229,7 +234,8 @@ async def flush_sweep_grant_transfer(dut):
     to_ar, grant, phase = await calibrate_grant(env, traffic)
     await env.write_register(REG_LAZY_THRESHOLD, SLOTS - 1)
     await env.write_register(REG_HIGH_WATERMARK, SLOTS - 1)
-    outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 9), dram=False, phase=phase)
+    outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 9 + SPREAD), dram=False,
+                                   phase=phase)
     env.log.info(f"[{env.seed}] grant taken {grant} cycles after the request; offset from the "
                  f"request: (read, cycles to the end seen) {outcome}")
     await finish(env, traffic)
