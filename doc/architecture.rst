@@ -811,3 +811,60 @@ A mode write that ``pbm_regs`` accepts holds ``hold`` for 5 cycles, which
 keeps TREADY and ``deq_ready_o`` low, and pulses ``clear`` in the third
 cycle. ``clear`` resets every per-queue count, credit, key, leader list, list
 and free list in every unit.
+
+A one-cycle clear cannot rewrite a RAM, so every per-queue value that lives
+in RAM is qualified by a flag or a pointer in flops, which the clear resets.
+The block is idle when the write is accepted, so no pipeline holds a cell, a
+request, a grant or a DRAM transaction that the clear could strand. The
+table lists what each unit keeps in RAM and how it becomes consistent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RAM contents
+     - After ``clear``
+   * - ``pbm_ingress`` occupancy counters
+     - committed and departed cells per queue
+     - The known flags are cleared. A count whose flag is clear reads zero,
+       and its next update writes one.
+   * - ``pbm_tail_lists``
+     - head and tail words per queue, cell links
+     - The non-empty flags are cleared, so the next append of a queue starts
+       a new list and rewrites its words.
+   * - ``pbm_tail_slots``
+     - free-slot FIFO
+     - The pointers are cleared and slots are handed out from the never-used
+       counter again.
+   * - ``pbm_tail_writer``
+     - acknowledged blocks per queue
+     - The acknowledged flags in the queue state are cleared, and a count is
+       read as zero while its flag is clear.
+   * - ``pbm_tail_reader``, ``pbm_write_buffer``, ``pbm_append_buffer``
+     - retained slot numbers, cells on their way to DRAM or the head
+     - The job and FIFO pointers are cleared. None holds an entry while the
+       block is idle.
+   * - ``pbm_page_alloc``
+     - chain per queue, page links and poison
+     - The live flags are cleared, so the next append of a queue starts a new
+       chain. The free list, prefetch and release queue are emptied, pages
+       are handed out from the never-used counter again, and each page's link
+       word is rewritten when it is allocated, which removes old links and
+       poison.
+   * - ``pbm_lookahead``
+     - delay-line entries
+     - The write slot and fill count are cleared, so no entry leaves before
+       D advances have rewritten the line.
+   * - ``pbm_leader_lists``
+     - next-leader links
+     - The key valid bits and list pointers are in flops and are cleared.
+   * - ``pbm_head_egress``, ``pbm_head_slots``
+     - cells, slot links, free-slot rings
+     - The head lists and landed flags are in flops and are reset. The ring
+       pointers are cleared and slots come from the never-used counters
+       again.
+   * - ``pbm_mem_port``
+     - none per queue
+     - Not cleared. Nothing is outstanding while the block is idle, and the
+       page allocator compares read counts as differences, so the retired
+       count keeps running.

@@ -374,7 +374,9 @@ module pbm_lookahead
   `PBM_ASSERT_KNOWN(exit_valid_known_a, exit_valid_o)
   `PBM_ASSERT(delay_range_a, delay >= line_count_t'(2))
   `PBM_ASSERT(occupied_range_a, occupied_q <= filled_q)
-  `PBM_ASSERT(filled_range_a, filled_q <= delay)
+  // A mode change shows the new delay one cycle before the clear, while the
+  // line is held
+  `PBM_ASSERT(filled_range_a, !hold_i |-> (filled_q <= delay))
   `PBM_ASSERT(exit_on_advance_a, exit_valid_o |-> advance)
   `PBM_ASSERT(exit_kind_known_a, exit_valid_o |-> !$isunknown(exit_entry))
   `PBM_ASSERT(accept_advances_a, accept |-> advance)
