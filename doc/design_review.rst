@@ -69,7 +69,7 @@ says so.
      - A mode write needs the block idle and no cell or request offered in
        that cycle. An accepted switch holds TREADY and ``deq_ready_o`` low
        while every per-queue value is cleared.
-     - ``replenish_mode_switch``: passing. The top-level mode-change test is not written yet
+     - ``replenish_mode_switch``, ``top_mode_change_after_credit``, ``top_mode_write_with_offers``, ``top_mode_write_refused_while_busy``, ``top_mode_change_lookahead``, ``top_mode_change_all_transitions_light_mode2``: passing. ``top_mode_change_all_transitions``: written, failing in its mode 2 phases (known issue)
    * - DR-7
      - A paused egress keeps granting (same root as DR-1).
      - missed target

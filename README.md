@@ -66,7 +66,7 @@ units in `doc/architecture.rst`.
 | `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written for the project, and taken from elsewhere |
 | `model/` | Murphi models |
 | `doc/` | Interface specification, microarchitecture and design review |
-| `include/pbm_regs.h` | Register map for software |
+| `include/pbm_regs.h` | Register map for software, hand-written and checked against the register tables of `doc/interface.rst` (`top_regs_header`) and through APB (`top_registers_*`) |
 | `syn/` | OpenROAD flow configuration, SDC and timing report scripts |
 | `lint/verilator.vlt` | Verilator waivers, each with its reason |
 | `.ci/run` | CI entry point |
@@ -111,7 +111,7 @@ reordering random within the contract).
 | AXI bursts per departed cell (use case 3) | below 1/20 | not yet measured | no test yet |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | not yet measured | no test yet |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
-| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | not yet measured | no test yet |
+| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions: every run into mode 0 or 1 passes (order, no miss, fixed delay); the two line-rate runs into mode 2 show 8 head misses each, and pass at 30% load | `make test` (`top_mode_change_*`) |
 | Setup slack at 400 MHz, slow corner | at least 0 | not yet measured | `make synth` |
 | Mutants caught | 30 drawn, at most 2 waived | 8 drawn so far: 6 killed, 2 waived as equivalent | `make mutants` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
@@ -242,11 +242,12 @@ the `known failures` line without failing.
   `top_reset_random_point_mode0`). In the last, a 12-cycle reset at cycle
   3,976 (seed `sorrel`) is followed by one head miss at cycle 14,884 that
   holds `deq_ready_o` low for 474 cycles. Not yet diagnosed.
-- Writing `MODE` to 2 once mode 0 traffic has drained trips the lookahead
-  assertion `filled_range_a` about 20 cycles after the write
-  (`top_reset_random_point_mode2`, seed `sorrel`, cycle 9,075). A run with
-  the same steps and no reset fails the same way, so the reset is not the
-  cause. Mode 1 after a reset passes (`top_reset_random_point_mode1`).
+- After a reset and mode 0 traffic, `top_reset_random_point_mode2` (seed
+  `sorrel`) switches to mode 2 and ends with `HEAD_HIGH_WATER` at 1,961
+  against the mode-2 bound of 1,717. A mode change does not clear the mark,
+  so the mode 0 traffic before the switch may have set it. Not yet diagnosed.
+- No test reads a counter in the cycle it increments. The collision rule
+  follows from the read being sampled in the setup cycle, and is not checked.
 - With `PAGE_LIMIT` at 8 the block keeps at most 8 pages in use but takes new
   page numbers from the never-used counter, so its AWs name pages 8 to 13,
   and `FREE_PAGES` reads 32,768 after draining instead of 8
@@ -273,14 +274,15 @@ the `known failures` line without failing.
   the landing forwarding of DR-9 and the read-ID pacing of DR-16 are not, and
   the path from grant to TVALID is 144 cycles against a request-to-cell delay
   of 136. The mode-2 runs show head misses (`top_smoke_mode2`,
-  `top_random_memory_mode2`, `top_random_initial_state_mode2`) and a head
+  `top_random_memory_mode2`, `top_random_initial_state_mode2`, and the
+  mode 2 phases of `top_mode_change_all_transitions`) and a head
   high water of 2,293 against the planned 1,717 (`top_backpressure_mode2`).
 - The latency cover L = 208 is a budget. No test measures the time from a
   scheduler decision to the landing that egress sees, and the head bound
   Q(b-1) + b + L is an argument, not a proof. In mode 1 the measured head
   high water came within 36 cells of it.
-- Use cases 2, 3 and 5 have no tests yet, and neither do the register header
-  check, the mode change at the top level and the 200-cycle idle window.
+- Use cases 2 and 3 have no tests yet, and neither does the 200-cycle idle
+  window.
 - Mutants have been drawn for the memory port and the replenisher only (8
   rows, 2 waived as equivalent by reasoning, not yet by eqy). The other
   units' shares are drawn when their own top-level tests all pass. There are
