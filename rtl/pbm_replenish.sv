@@ -259,9 +259,11 @@ module pbm_replenish
 
   // Decision timer
   // Lookahead modes decide once every b request events, over all events up
-  // to the b-th. Low-latency mode decides at most once every b cycles while
-  // a queue is eligible and a read ID is free. A decision is launched only
-  // after the previous grant has been applied to the keys.
+  // to the b-th. Low-latency mode counts only cycles with a free read ID and
+  // decides once b of them have passed since its last decision, in a cycle
+  // with a free read ID and an eligible queue, so that grants keep to the
+  // rate the read IDs can carry. A decision is launched only after the
+  // previous grant has been applied to the keys.
   block_cells_t event_phase_q;
   logic due_q;
   block_cells_t countdown_q;
@@ -298,7 +300,7 @@ module pbm_replenish
       end
       if (launch && !ecqf) begin
         countdown_q <= block_mask;
-      end else if (countdown_q != '0) begin
+      end else if ((countdown_q != '0) && read_id_available_i) begin
         countdown_q <= countdown_q - 1'b1;
       end
     end

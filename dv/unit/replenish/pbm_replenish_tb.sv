@@ -124,16 +124,17 @@ module pbm_replenish_tb
   longint unsigned event_number;
 
   // Low-latency reference
-  // MDQF from its definition: at most once every b cycles while a read ID is
-  // free, among queues with cells not yet granted and fewer granted cells
-  // not yet requested than the head target, the one with the largest
+  // MDQF from its definition: in a cycle with a free read ID, once b - 1
+  // earlier cycles with a free read ID have passed since the last decision,
+  // among queues with cells not yet granted and fewer granted cells not yet
+  // requested than the head target, the one with the largest
   // requests-minus-granted gets b cells. Ties go to the first queue at or
   // after the one following the previous winner. The head list state plays
   // no part.
   int deficit[MAX_QUEUES];
   int available[MAX_QUEUES];
   int first_queue;
-  int last_launch;
+  int free_cycles;
 
   // Decisions awaiting their grant
   typedef struct {
@@ -158,7 +159,7 @@ module pbm_replenish_tb
     events_in_period = 0;
     decision_pending = 1'b0;
     first_queue = 0;
-    last_launch = -1000;
+    free_cycles = 1000;
     slot = 0;
     expected.delete();
   endfunction
@@ -295,24 +296,27 @@ module pbm_replenish_tb
     logic found = 1'b0;
     int   winner = 0;
 
-    if (((cycle - last_launch) < block) || !read_id_available) begin
+    if (!read_id_available) begin
       return;
     end
-    for (int step = 0; step < queues; step++) begin
-      int q = (first_queue + step) % queues;
-      if ((available[q] > 0) && ((-deficit[q]) < head_target) && !flushing(
-              q
-          ) && (!found || (deficit[q] > deficit[winner]))) begin
-        found  = 1'b1;
-        winner = q;
+    if (free_cycles >= block - 1) begin
+      for (int step = 0; step < queues; step++) begin
+        int q = (first_queue + step) % queues;
+        if ((available[q] > 0) && ((-deficit[q]) < head_target) && !flushing(
+                q
+            ) && (!found || (deficit[q] > deficit[winner]))) begin
+          found  = 1'b1;
+          winner = q;
+        end
       end
     end
     if (!found) begin
+      free_cycles++;
       return;
     end
     decisions++;
     last_decision = cycle;
-    last_launch   = cycle;
+    free_cycles   = 0;
     first_queue   = winner + 1;
     deficit[winner] -= block;
     available[winner] -= block;
