@@ -129,7 +129,11 @@ package pbm_pkg;
   localparam int unsigned DELAY_MODE0 = 513 * 7 + 1 + LATENCY_COVER;
   localparam int unsigned DELAY_MODE1 = 257 * 15 + 1 + LATENCY_COVER;
   localparam int unsigned DELAY_MODE2 = 132;
-  localparam int unsigned HEAD_TARGET_MODE2 = 32;
+
+  // Low-latency head target: the MDQF deficit bound b(2 + ln Q) of 25 cells,
+  // one cell for the request event, b for the tournament lag and 7 for the
+  // grant-to-TVALID path beyond the request-to-cell delay, rounded up.
+  localparam int unsigned HEAD_TARGET_MODE2 = 40;
 
   localparam mode_table_t DEFAULT_MODE_TABLE = '{
       2: '{
