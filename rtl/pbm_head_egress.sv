@@ -322,6 +322,8 @@ module pbm_head_egress
       .pop_slot_i     (pop_slot),
       .pop_en_o       (pop_take),
       .landed_i       (landed),
+      .landing_valid_i(landing_valid_i),
+      .landing_i      (landing_i),
       .read_en_o      (cell_read_en),
       .read_slot_o    (cell_read_slot),
       .read_poison_i  (cell_read_poison),

@@ -22,6 +22,8 @@ module pbm_head_pipeline
 
     // Cell RAM
     input  logic       [CELL_SLOTS-1:0] landed_i,
+    input  logic                        landing_valid_i,
+    input  landing_t                    landing_i,
     output logic                        read_en_o,
     output slot_t                       read_slot_o,
     input  logic                        read_poison_i,
@@ -98,9 +100,14 @@ module pbm_head_pipeline
   logic pop_move;
   logic pop_take;
   logic wait_open;
+  logic land_forward;
   logic land_stall;
   logic land_open;
   logic land_move;
+  logic forward_q;
+  logic forward_poison_q;
+  tag_t forward_tag_q;
+  cell_data_t forward_data_q;
 
   // Output
   out_beat_t out_beat;
@@ -192,13 +199,16 @@ module pbm_head_pipeline
   end
 
   // Check the landing and read the cell
-  // A slot landing in this very cycle is read in the next, because the RAM
-  // returns the old word.
-  assign land_stall  = land_valid_q && land_q.popped && !landed_i[land_q.slot];
-  assign land_open   = !land_valid_q || !land_stall;
-  assign land_move   = land_valid_q && !land_stall;
+  // A slot that lands in this very cycle is taken from the landing itself,
+  // because the RAM would return the old word. This lets a read land as late
+  // as the cycle its cell is due in this stage.
+  assign land_forward = land_valid_q && land_q.popped && !landed_i[land_q.slot] &&
+      landing_valid_i && (landing_i.slot == land_q.slot);
+  assign land_stall = land_valid_q && land_q.popped && !landed_i[land_q.slot] && !land_forward;
+  assign land_open = !land_valid_q || !land_stall;
+  assign land_move = land_valid_q && !land_stall;
 
-  assign read_en_o   = land_move && land_q.read;
+  assign read_en_o = land_move && land_q.read && !land_forward;
   assign read_slot_o = land_q.slot;
 
   always_comb begin
@@ -236,6 +246,12 @@ module pbm_head_pipeline
     land_missed_q <= land_missed_d;
     if (land_move) begin
       data_q <= land_q;
+      forward_q <= land_forward;
+    end
+    if (land_forward) begin
+      forward_poison_q <= landing_i.poison;
+      forward_tag_q <= landing_i.tag;
+      forward_data_q <= landing_i.data;
     end
   end
 
@@ -245,7 +261,11 @@ module pbm_head_pipeline
   // Select the cell or placeholder
   always_comb begin
     out_beat.dest = data_q.queue;
-    if (data_q.read) begin
+    if (data_q.read && forward_q) begin
+      out_beat.data = forward_data_q;
+      out_beat.user.tag = forward_tag_q;
+      out_beat.user.status = forward_poison_q ? STATUS_POISON : STATUS_OK;
+    end else if (data_q.read) begin
       out_beat.data = read_data_i;
       out_beat.user.tag = read_tag_i;
       out_beat.user.status = read_poison_i ? STATUS_POISON : STATUS_OK;
@@ -351,6 +371,7 @@ module pbm_head_pipeline
   // Assertions
   `PBM_ASSERT_KNOWN(exit_valid_known_a, exit_valid_i)
   `PBM_ASSERT_KNOWN(tready_known_a, m_axis_tready_i)
+  `PBM_ASSERT_KNOWN(landing_valid_known_a, landing_valid_i)
   `PBM_ASSERT(exit_on_advance_a, exit_valid_i |-> advance_o)
   `PBM_ASSERT_NEVER(exit_idle_a, exit_valid_i && (exit_i.kind == ENTRY_IDLE))
   `PBM_ASSERT_NEVER(spare_overflow_a, exit_valid_i && spare_valid_q && !wait_open)
