@@ -493,10 +493,13 @@ module pbm_tail_writer
       || (last_credit_valid_q && last_credit_queue_q == transfer1_queue_q);
   assign transfer_flushing = flushing(transfer1_queue_q);
 
-  // Transfers also wait while a grant is decided or replayed, so that a
-  // claim waiting for b free entries is not starved by transfers refilling
-  // the ring, and so that the two never allocate in one cycle.
-  assign grant_deciding = (decide_valid_q && decide_q.kind == OP_GRANT)
+  // Transfers also wait while a grant that can take ring entries is decided
+  // or replayed, so that a claim waiting for b free entries is not starved by
+  // transfers refilling the ring, and so that the two never allocate in one
+  // cycle. A grant that only gives credit to another queue lets the transfer
+  // go, because low-latency mode grants every b cycles and would otherwise
+  // lose a quarter of its transfer picks.
+  assign grant_deciding = (is_grant && (!take_credit || decide_q.queue == transfer1_queue_q))
       || (replay_valid_q && replay_q.kind == OP_GRANT);
   assign transfer_go = transfer1_valid_q && transfer1_cells_q != '0 && ring_available != '0
       && !transfer_conflict
