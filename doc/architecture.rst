@@ -605,7 +605,8 @@ so an ID is never in the ring twice.
        arrives as a stall begins waits in a spare entry.
    * - 2
      - Land stage. Check the slot's landed flag, stall while it is clear,
-       read the cell RAM half.
+       read the cell RAM half. A landing for the slot in this cycle is taken
+       directly instead of the RAM word.
    * - 3
      - Data stage. Select the cell or a placeholder, push the output FIFO,
        free the slot.
@@ -666,17 +667,17 @@ participant at or after the one following the last winner goes first, then
 the lower number. A decision takes six or seven cycles, within the 8 and 16
 advance cycles of modes 0 and 1.
 
-**Low-latency mode (plan).** In mode 2 the key is the deficit A(q) - C(q),
-largest first, and grants lead requests. A queue is eligible while it has
-cells not yet granted and its granted cells not yet requested, C(q) - A(q),
-are below the head target, which includes the tournament lag. The decision
-timer steps every b cycles, and only while a read ID is free, so that the
-grant rate stays within what 32 read IDs can carry. The winner comes from
-the subtree of queues 0 to 63, three stages deep, which fits the four-cycle
-loop. As built, the RTL has the subtree tap, the deficit key, the per-queue
-count of cells not yet granted and the read-ID condition, but eligibility
-uses the head list count below the head target (32 in the package) instead
-of C(q) - A(q). Low-latency mode is not yet built to its plan.
+**Low-latency mode.** In mode 2 the key is the deficit A(q) - C(q), largest
+first, and grants lead requests. A queue is eligible while it has cells not
+yet granted and its granted cells not yet requested, C(q) - A(q), are below
+the head target (40 cells, ``HEAD_TARGET_MODE2`` in the package). The
+decision timer counts only cycles in which a read ID is free, and a decision
+launches once b such cycles have passed since the last one, in a cycle with
+a free read ID and an eligible queue, so that the grant rate stays within
+what 32 read IDs can carry. The winner comes from the subtree of queues 0 to
+63, three stages deep, which fits the four-cycle loop. The deficits and the
+counts of cells not yet granted are flops. The README derives the head
+target and the head bound.
 
 Bounds and latency
 ------------------
@@ -753,40 +754,35 @@ The sum is 203 cycles against L = 208, which leaves 5 cycles unallocated. No
 test measures this path directly. A late landing shows as a head miss, which
 the testbench counts.
 
-**Low-latency path.** In mode 2 a grant may come as late as the request it
-covers, so the path from grant to TVALID must fit in the request-to-cell
-delay of 136 cycles (D = 132 plus the 4-cycle egress pipeline), and use case
-2 limits that delay to 140. The plan and the path as built differ:
+**Low-latency path.** In mode 2 the path from a grant to TVALID is longer
+than the request-to-cell delay of 136 cycles (D = 132 plus the 4-cycle egress
+pipeline), so the head target holds enough granted cells that the grant for a
+request is made at least as many cycles before it as the difference. Use case
+2 limits the delay to 140 cycles.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18
+   :widths: 64 18
 
    * - Step
-     - Plan
-     - As built
+     - Cycles
    * - Grant to the read command (decision, page ``CONSUME``, append ring,
        reservation)
-     - 3
      - 10
    * - AR issue
-     - (above)
      - 1
    * - Memory, ARVALID to last beat
      - 128
-     - 128
-   * - Landing, forwarded to an output that is already due
-     - 1
-     - 3 (no forwarding)
-   * - Head read and output register
+   * - Landing, two cycles after the R handshake
      - 2
+   * - Data stage, which takes the landing directly when its cell is due,
+       and the output register
      - 2
    * - Total, grant to TVALID
-     - 134
-     - 144
+     - 143
 
-The path as built exceeds the 136-cycle delay by 8 cycles, so mode 2 needs
-the planned short path before use case 2 can pass.
+The grant must therefore come at least 7 cycles before the request it
+covers, which the head target provides.
 
 Flush and mode change
 ---------------------

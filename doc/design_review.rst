@@ -91,8 +91,11 @@ says so.
      - missed target
      - In mode 2 grants precede requests, so the request path is grant to
        output. A prefetched slot group, mode-2 state in flops and landing
-       forwarding give 134 cycles.
-     - not built, no test yet
+       forwarding were planned to give 134 cycles. As built, the egress data
+       stage takes a landing that arrives in the cycle its cell is due, the
+       path is 143 cycles, and the head target keeps each grant at least 7
+       cycles ahead of its request (README, "Low-latency mode").
+     - ``top_uc2_mode2_uniform``, ``_hot_spot``, ``top_dr15_hot_queue_mode2``, ``top_dr16_grants_at_max_latency_mode2`` (every delay 136): passing. ``top_uc2_mode2_fill_drain``: written, failing (known issue)
    * - DR-10
      - One commit per cycle plus block events needs 1.16 to 1.71
        read-modify-writes per cycle on one per-queue RAM, and the pending
@@ -106,14 +109,14 @@ says so.
        1.0 ns per compare level gives 5 stages plus the key update).
      - missed target
      - Mode 2 takes its winner from the 64-queue subtree (3 stages).
-     - ``replenish_mode2_mixed``: passing. ``make synth`` slack: not yet measured
+     - ``replenish_mode2_mixed``, ``top_uc1_mode2_*``: passing. ``make synth`` slack: not yet measured
    * - DR-12
      - Mode 2 at 0.244 writes per cycle with a 132-cycle write lifetime needs
        32.2 writes outstanding.
      - missed target
      - The contract bounds the write response at 64 cycles after the last W
        beat. An ARID is held from AR to the last R beat.
-     - ``mem_port_full_rate`` (32 reads and 32 writes outstanding): passing. The mode-2 top-level run is not written yet
+     - ``mem_port_full_rate`` (32 reads and 32 writes outstanding): passing. ``top_dr12_writes_at_max_latency_mode2`` (0.246 write bursts per cycle at the latency and stall limits): passing
    * - DR-13
      - The 200-cycle idle window cannot be met in lookahead mode when counted
        from the last request, because D is over 3,700 cycles.
@@ -156,7 +159,7 @@ A second reading of the plan against the requirements found the cases below.
      - A queue is eligible while its granted cells not yet requested,
        C(q) - A(q), are below the head target. The target includes the
        tournament lag, and the head bound includes the cells awaiting exit.
-     - built in the replenisher, no directed test yet
+     - ``top_dr15_hot_queue_mode2``: passing
    * - DR-16
      - Mode 2 at the maximum memory latency: grants every 4 cycles for
        thousands of cycles, while each read ID is held 130 cycles, so 32 IDs
@@ -165,7 +168,7 @@ A second reading of the plan against the requirements found the cases below.
      - missed target
      - The mode-2 decision timer steps only while a read ID is free. The
        head target is sized for the resulting rate.
-     - not built, no test yet
+     - ``replenish_mode2_mixed`` (reference paced by free-ID cycles), ``top_dr16_grants_at_max_latency_mode2``: passing
    * - DR-17
      - Mode 1 with 15 tail cells in each of 256 queues: a controller holding
        WREADY low for 300 cycles breaks no rule of the first contract, and 37

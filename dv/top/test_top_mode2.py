@@ -1,0 +1,218 @@
+"""Low-latency mode: full-rate buffering, the short fixed delay and the review cases."""
+
+import cocotb
+
+from pbm_env import COUNTER_ADDRESS, PbmEnv, TestFailure, run_case, seed_name
+from pbm_memory import ShimConfig
+from pbm_model import MODES, READ_LATENCY_MAX, WRITE_RESPONSE_MAX
+from pbm_traffic import LINE_RATE, FillDrain, HotSpot, Pattern, Phases, Uniform
+
+MODE = 2
+DELAY_LIMIT = 140
+RUN_CYCLES = 100_000
+
+# Enough arrivals before the run to push every queue well into DRAM
+DEEP_FILL = 8_000
+
+MAX_LATENCY = ShimConfig(read_latency="max", write_latency="max")
+AT_LIMITS = ShimConfig(read_latency="max", write_latency="max", stall="max")
+
+
+def check_short_delay(env):
+    """Every request-to-cell delay is one value, at most DELAY_LIMIT cycles."""
+    delays = env.scoreboard.delay_counts
+    env.log.info(f"[{env.seed}] request-to-cell delays: {dict(sorted(delays.items()))}")
+    if not delays:
+        env.scoreboard.fail("short delay", env.cycle, None, "some cells measured", "none",
+                            force=True)
+        return
+    if len(delays) != 1 or max(delays) > DELAY_LIMIT:
+        env.scoreboard.fail("short delay", env.cycle, None,
+                            f"one delay of at most {DELAY_LIMIT} cycles",
+                            f"{dict(sorted(delays.items())[:8])}", force=True)
+
+
+def report_memory(env):
+    shim = env.shim
+    env.log.info(f"[{env.seed}] read bursts {shim.counts['read_bursts']}, write bursts "
+                 f"{shim.counts['write_bursts']}, longest read {shim.read_latency_max} cycles, "
+                 f"{shim.reads_at_limit} reads at {READ_LATENCY_MAX}")
+
+
+def require_reads(env, least):
+    reads = env.shim.counts["read_bursts"]
+    if reads < least:
+        raise TestFailure(f"[{env.seed}] only {reads} read bursts; the DRAM path was not exercised")
+
+
+# Use case 1 in low-latency mode
+async def full_rate(dut, name, pattern):
+    def before_end(env):
+        check_short_delay(env)
+        report_memory(env)
+
+    await run_case(dut, seed_name(name, "aster"), MODE, pattern, RUN_CYCLES,
+                   before_end=before_end)
+
+
+@cocotb.test()
+async def uc1_mode2_uniform(dut):
+    """Mode 2, uniform arrivals and departures at 97.7% for 100,000 cycles."""
+    await full_rate(dut, "uc1-mode2-uniform", Uniform)
+
+
+@cocotb.test()
+async def uc1_mode2_hot_spot(dut):
+    """Mode 2, four hot queues take half of the traffic."""
+    await full_rate(dut, "uc1-mode2-hot-spot", HotSpot)
+
+
+@cocotb.test()
+async def uc1_mode2_fill_drain(dut):
+    """Mode 2, every queue filled, then drained one queue at a time."""
+    await full_rate(dut, "uc1-mode2-fill-drain", FillDrain)
+
+
+# Use case 2: every cell through DRAM at the longest read latency
+async def short_delay(dut, name, pattern):
+    def before_end(env):
+        check_short_delay(env)
+        report_memory(env)
+
+    env = await run_case(dut, seed_name(name, "birch"), MODE, pattern, 30_000, fill=DEEP_FILL,
+                         shim=MAX_LATENCY, before_end=before_end)
+    require_reads(env, 1_000)
+
+
+@cocotb.test()
+async def uc2_mode2_uniform(dut):
+    """Mode 2, deep backlogs, reads at 128 cycles: every delay constant and within 140."""
+    await short_delay(dut, "uc2-mode2-uniform", Uniform)
+
+
+@cocotb.test()
+async def uc2_mode2_hot_spot(dut):
+    """Mode 2, deep backlogs, four hot queues, reads at 128 cycles."""
+    await short_delay(dut, "uc2-mode2-hot-spot", HotSpot)
+
+
+@cocotb.test()
+async def uc2_mode2_fill_drain(dut):
+    """Mode 2, deep backlogs drained one queue at a time, reads at 128 cycles."""
+    await short_delay(dut, "uc2-mode2-fill-drain", FillDrain)
+
+
+class HotAfterRoundRobin(Pattern):
+    """Deep backlogs, a pause, one request per queue, then one queue at line rate.
+
+    Queue 0 gets a backlog several times deeper than the others. After the
+    fill the traffic pauses so that every head reaches its target. Then each
+    queue is requested once, in consecutive cycles, and queue 0 is requested
+    at line rate until it is empty. Arrivals stop with the fill.
+    """
+
+    name = "hot-after-round-robin"
+
+    def __init__(self, queues, rng, fill, pause, hot_share=0.2, **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.fill = fill
+        self.pause = pause
+        self.hot_share = hot_share
+        self.start = None
+        self.hot_start = None
+
+    def elapsed(self, cycle):
+        if self.start is None:
+            self.start = cycle
+        return cycle - self.start
+
+    def arrival(self, cycle):
+        if self.elapsed(cycle) >= self.fill or self.rng.random() >= self.rate_in:
+            return None
+        if self.rng.random() < self.hot_share:
+            return 0
+        return int(self.rng.random() * self.queues)
+
+    def departure(self, cycle, available):
+        offset = self.elapsed(cycle) - self.fill - self.pause
+        if offset < 0:
+            return None
+        if offset < self.queues:
+            return offset if available.count[offset] > 0 else None
+        if available.count[0] > 0:
+            if self.hot_start is None:
+                self.hot_start = cycle
+            return 0 if self.rng.random() < self.rate_out else None
+        if available.ready and self.rng.random() < self.rate_out:
+            return available.ready.choice(self.rng)
+        return None
+
+    def arrivals_done(self, cycle):
+        return self.elapsed(cycle) >= self.fill + self.pause + self.queues
+
+
+@cocotb.test()
+async def dr15_hot_queue_mode2(dut):
+    """DR-15: every head at target, one request per queue, then queue 0 drained at 97.7%."""
+    env = PbmEnv(dut, seed_name("dr15-hot-after-round-robin", "cedar"), mode=0, shim=MAX_LATENCY)
+    await env.start()
+    await env.set_mode(MODE)
+    pattern = HotAfterRoundRobin(MODES[MODE].queues, env.rng, fill=DEEP_FILL, pause=2_000)
+    env.log.info(f"[{env.seed}] fill {DEEP_FILL} cycles with a fifth of the cells for queue 0, "
+                 f"pause 2,000 cycles, one request per queue, then queue 0 at line rate")
+    await env.run(pattern, until=lambda: pattern.arrivals_done(env.cycle), timeout=20_000)
+    depth = env.available.count[0]
+    env.log.info(f"[{env.seed}] queue 0 holds {depth} requestable cells when its run begins")
+    await env.drain()
+    check_short_delay(env)
+    report_memory(env)
+    require_reads(env, 500)
+    if depth < 500:
+        raise TestFailure(f"[{env.seed}] queue 0 held only {depth} cells; the case was not "
+                          "exercised")
+    await env.check_end()
+
+
+@cocotb.test()
+async def dr16_grants_at_max_latency_mode2(dut):
+    """DR-16: deep backlogs, reads at 128 cycles, a grant every 4 cycles for thousands of cycles."""
+    def before_end(env):
+        check_short_delay(env)
+        report_memory(env)
+
+    env = await run_case(dut, seed_name("dr16-grants-at-max-latency", "cedar"), MODE, Uniform,
+                         20_000, fill=DEEP_FILL, shim=MAX_LATENCY, before_end=before_end)
+    require_reads(env, 4_000)
+
+
+@cocotb.test()
+async def dr12_writes_at_max_latency_mode2(dut):
+    """DR-12: arrivals only at 97.7%, the memory at its latency and stall limits, then both ways."""
+    env = PbmEnv(dut, seed_name("dr12-writes-at-max-latency", "cedar"), mode=0, shim=AT_LIMITS)
+    await env.start()
+    await env.set_mode(MODE)
+    fill = 16_000
+    traffic = Phases(Uniform(MODES[MODE].queues, env.rng), fill, 10_000)
+    env.log.info(f"[{env.seed}] arrivals only for {fill} cycles, write responses at "
+                 f"{WRITE_RESPONSE_MAX} cycles and the longest acceptance stalls, then both "
+                 "directions for 10,000 cycles")
+    traffic.start = env.cycle
+    env.traffic = traffic
+    await env.wait_cycles(fill // 2)
+    first_cycle, first_writes = env.cycle, env.shim.counts["write_bursts"]
+    await env.wait_cycles(fill // 2)
+    rate = (env.shim.counts["write_bursts"] - first_writes) / (env.cycle - first_cycle)
+    needed = LINE_RATE / MODES[MODE].block
+    env.log.info(f"[{env.seed}] write bursts per cycle over the second half of the fill: "
+                 f"{rate:.4f} (arrivals need {needed:.4f})")
+    if rate < 0.99 * needed:
+        env.problem(env.cycle, None, f"at least {0.99 * needed:.4f} write bursts per cycle",
+                    f"{rate:.4f}")
+    await env.run(traffic, until=lambda: traffic.arrivals_done(env.cycle), timeout=fill + 20_000)
+    env.traffic = traffic
+    await env.drain()
+    check_short_delay(env)
+    report_memory(env)
+    drops = await env.read_register(COUNTER_ADDRESS["DROP_BUFFER_FULL"])
+    env.log.info(f"[{env.seed}] buffer-full drops {drops}")
+    await env.check_end()

@@ -106,8 +106,11 @@ reordering random within the contract).
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
 | `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,767 and 4,028 | `make test` (`top_uc1_*`) |
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
-| Use case 1 in mode 2 | no miss, fixed delay, head within bound | fails (see Known issues) | `make test` (`top_*_mode2`) |
-| Request-to-cell delay, mode 2 (use case 2) | constant, at most 140 cycles (136 by design) | not yet measured | no test yet |
+| Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all three runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
+| Request-to-cell delay, use case 1, mode 2 | 136 cycles for every cell | every cell at 136 | `make test` (`top_uc1_mode2_*`) |
+| `HEAD_HIGH_WATER`, mode 2 | at most 2,888 (derived below) | 1,153 in use case 1, 2,786 in use case 2, 2,815 under output backpressure | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`) |
+| Request-to-cell delay, mode 2, deep backlogs and 128-cycle reads (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs (8,400 and 8,093 reads); the fill-then-drain run has 6 head misses (see Known issues) | `make test` (`top_uc2_mode2_*`) |
+| Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.246 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | not yet measured | no test yet |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | not yet measured | no test yet |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
@@ -160,31 +163,51 @@ limits L to 240. The head bound is the design's argument and has not been
 proved. The testbench checks `HEAD_HIGH_WATER` against it in every
 top-level run.
 
-### Low-latency mode (plan, not yet built)
+### Low-latency mode
 
-Mode 2 is not yet built to this plan (see "Replenishment" in
-`doc/architecture.rst`), so the figures below are the plan's. For Q = 64 and
-b = 4 the documents' bound for most-deficited-queue-first (MDQF) replenishment
-with no lookahead is Qb(2 + ln Q) = 256 x 6.159 = 1,577 cells.
+For Q = 64 and b = 4 the documents' bound for most-deficited-queue-first
+(MDQF) replenishment with no lookahead is Qb(2 + ln Q) = 256 x 6.159 = 1,577
+cells. It comes from a per-queue deficit of at most b(2 + ln Q) = 24.6 cells
+when every decision refills b cells at once.
 
-1. **Read latency.** MDQF runs on granted cells: a grant counts in the
-   deficit A(q) - C(q) as soon as it is made. The bound then holds for cells
-   granted and not yet requested, C(q) - A(q), slots reserved for reads in
-   flight included. A grant is made no later than the request it covers, and
-   the planned path from grant to TVALID is 134 cycles, within the 136-cycle
-   request-to-cell delay (D = 132). The cell is therefore in the head when its
-   request leaves.
-2. **Waiting requests.** Cells whose requests wait in the delay line or in
-   egress add at most 136 cells, one request per cycle.
-3. **Tournament lag.** A decision names its winner 3 cycles after launch, with
-   the previous grant applied, so at most one grant of b = 4 cells is decided
-   on old keys. The per-queue head target is raised from b(2 + ln Q) = 24.6
-   to 32 cells to absorb this lag and the slower decision rate while read IDs
-   are exhausted.
+The replenisher runs MDQF on granted cells. For each queue it counts the
+cells granted, C(q), and the real requests, A(q), and a grant counts as soon
+as it is made. A queue takes part while it has cells not yet granted and
+C(q) - A(q) is below the head target T, and the queue with the smallest
+C(q) - A(q) wins. The MDQF deficit of a queue is then T - (C(q) - A(q)), and
+T is chosen so that C(q) - A(q) stays at or above the slack that the grant
+path needs.
 
-The planned head bound is 1,577 + 136 + 4 = 1,717 cells, and the planned
-request-to-cell delay is 136 cycles against the limit of 140. As built, the
-path from grant to TVALID is 144 cycles, 8 more than the delay.
+| Term of T | Cells |
+|---|---|
+| MDQF deficit bound b(2 + ln Q), rounded up | 25 |
+| The replenisher counts a request one cycle after it is accepted | 1 |
+| Tournament lag: a decision samples its keys at launch and is applied 3 cycles later, at most b requests are missed | 4 |
+| Grant path: from grant to TVALID takes 143 cycles, 7 more than the request-to-cell delay, and at most one request arrives per cycle | 7 |
+| Sum, rounded up to T | 37, T = 40 |
+
+With C(q) - A(q) at 7 or more when a request is accepted, the grant that
+covers it was made at least 7 cycles earlier, so its cell reaches TVALID
+within the request-to-cell delay of D + 4 = 136 cycles (D = 132). The path
+from grant to TVALID is 11 cycles to ARVALID (decision, page `CONSUME`,
+append ring, reservation, AR issue), 128 cycles of memory latency, and 4
+cycles from the last R beat (landing, then the egress data stage takes the
+landing directly when the cell is already due).
+
+The decision timer steps only in cycles with a free read ID (DR-16). At the
+memory's maximum latency a read ID is held for about 130 cycles, so 32 IDs
+carry one block every 4.06 cycles. At 97.7% load at most 3.97 requests
+arrive per decision, fewer than b, so the deficit bound holds at the slower
+rate and T needs no further term.
+
+A grant is made only while C(q) - A(q) is below T, so each queue holds at
+most T + b - 1 granted cells not yet requested, slots reserved for reads in
+flight included. Cells whose requests wait in the delay line or in egress
+add at most D + 4 = 136 cells. The head bound is therefore
+Q(T + b - 1) + D + 4 = 64 x 43 + 136 = 2,888 cells, within the 4,096-cell
+head SRAM. Cells that the tail writer moves to the head ahead of a grant are
+not counted in C(q) until a later grant repays them, so the argument does
+not cover them (see Known issues).
 
 ### Tail bound
 
@@ -270,19 +293,30 @@ the `known failures` line without failing.
   `top_dr3_bresp_max_during_claimed_transfer`). The 30% variant
   (`top_dr3_bresp_sweep_light_load`) claims 127 of 1,122 written blocks and
   passes.
-- Low-latency mode is not complete. The eligibility rule of DR-15 is built;
-  the landing forwarding of DR-9 and the read-ID pacing of DR-16 are not, and
-  the path from grant to TVALID is 144 cycles against a request-to-cell delay
-  of 136. The mode-2 runs show head misses (`top_smoke_mode2`,
-  `top_random_memory_mode2`, `top_random_initial_state_mode2`, and the
-  mode 2 phases of `top_mode_change_all_transitions`) and a head
-  high water of 2,293 against the planned 1,717 (`top_backpressure_mode2`).
+- In mode 2, with deep backlogs drained one queue at a time at 97.7% and
+  every read at the maximum latency, 6 requests see a head miss, 3 to 26
+  cycles late (`top_uc2_mode2_fill_drain`, seed `birch`). The uniform and
+  hot-spot runs under the same memory, and the DR-15 run that drains one
+  deep queue, pass. Not yet diagnosed.
+- The mode-2 head bound of 2,888 cells counts granted cells only. A queue
+  with nothing in DRAM also takes up to b cells from the tail ahead of any
+  grant, which the tail writer records as negative credit and a later grant
+  repays, and the replenisher does not count these cells in C(q). The
+  argument therefore does not cover them. The highest measured head
+  occupancy is 2,815 (`top_backpressure_mode2`).
+- The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
+  request-to-cell delay, and the head target covers the difference. The
+  10 cycles from a grant to its read command were not shortened.
+- The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
+  make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
+  DR-12, DR-15 and DR-16 runs. The mode 2 phases of
+  `top_mode_change_all_transitions` stay marked as failing and have not
+  been run since these changes.
 - The latency cover L = 208 is a budget. No test measures the time from a
   scheduler decision to the landing that egress sees, and the head bound
   Q(b-1) + b + L is an argument, not a proof. In mode 1 the measured head
   high water came within 36 cells of it.
-- Use cases 2 and 3 have no tests yet, and neither does the 200-cycle idle
-  window.
+- Use case 3 has no tests yet, and neither does the 200-cycle idle window.
 - Mutants have been drawn for the memory port and the replenisher only (8
   rows, 2 waived as equivalent by reasoning, not yet by eqy). The other
   units' shares are drawn when their own top-level tests all pass. There are
