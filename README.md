@@ -195,8 +195,8 @@ cycles from the last R beat (landing, then the egress data stage takes the
 landing directly when the cell is already due).
 
 The decision timer steps only in cycles with a free read ID (DR-16). At the
-memory's maximum latency a read ID is held for about 130 cycles, so 32 IDs
-carry one block every 4.06 cycles. At 97.7% load at most 3.97 requests
+memory's maximum latency a read ID is held for about 130 cycles (the figure
+of DR-16, not measured), so 32 IDs carry one block every 4.06 cycles. At 97.7% load at most 3.97 requests
 arrive per decision, fewer than b, so the deficit bound holds at the slower
 rate and T needs no further term.
 
@@ -205,9 +205,10 @@ most T + b - 1 granted cells not yet requested, slots reserved for reads in
 flight included. Cells whose requests wait in the delay line or in egress
 add at most D + 4 = 136 cells. The head bound is therefore
 Q(T + b - 1) + D + 4 = 64 x 43 + 136 = 2,888 cells, within the 4,096-cell
-head SRAM. Cells that the tail writer moves to the head ahead of a grant are
-not counted in C(q) until a later grant repays them, so the argument does
-not cover them (see Known issues).
+head SRAM. The bound is an argument, not a proof, and the testbench checks
+`HEAD_HIGH_WATER` against it in every mode-2 run. Cells that the tail writer
+moves to the head ahead of a grant are not counted in C(q) until a later
+grant repays them, so the argument does not cover them (see Known issues).
 
 ### Tail bound
 
