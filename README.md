@@ -298,7 +298,13 @@ the `known failures` line without failing.
   every read at the maximum latency, 6 requests see a head miss, 3 to 26
   cycles late (`top_uc2_mode2_fill_drain`, seed `birch`). The uniform and
   hot-spot runs under the same memory, and the DR-15 run that drains one
-  deep queue, pass. Not yet diagnosed.
+  deep queue, pass. At the first miss the read of the late cell was in
+  flight, C(q) - A(q) of the drained queue had fallen to 4, below the 7 that
+  the head target provides for, and no read ID had been free in 108 earlier
+  cycles. A likely cause is that a read ID is held from the read command to
+  its retirement, longer than the 130 cycles assumed for DR-16, so that 32
+  IDs carry fewer cells per cycle than a single queue drained at 97.7%
+  needs. This has not been confirmed.
 - The mode-2 head bound of 2,888 cells counts granted cells only. A queue
   with nothing in DRAM also takes up to b cells from the tail ahead of any
   grant, which the tail writer records as negative credit and a later grant
