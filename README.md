@@ -114,7 +114,7 @@ reordering random within the contract).
 | AXI bursts per departed cell (use case 3) | below 1/20 | not yet measured | no test yet |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | not yet measured | no test yet |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
-| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions: every run into mode 0 or 1 passes (order, no miss, fixed delay); the two line-rate runs into mode 2 show 8 head misses each, and pass at 30% load | `make test` (`top_mode_change_*`) |
+| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions: every run into mode 0 or 1 passes (order, no miss, fixed delay); the two line-rate runs into mode 2 showed 8 head misses each before the mode-2 changes to the grant path and transfers, and have not been run since; they pass at 30% load | `make test` (`top_mode_change_*`) |
 | Setup slack at 400 MHz, slow corner | at least 0 | not yet measured | `make synth` |
 | Mutants caught | 30 drawn, at most 2 waived | 8 drawn so far: 6 killed, 2 waived as equivalent | `make mutants` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
@@ -267,9 +267,10 @@ the `known failures` line without failing.
   3,976 (seed `sorrel`) is followed by one head miss at cycle 14,884 that
   holds `deq_ready_o` low for 474 cycles. Not yet diagnosed.
 - After a reset and mode 0 traffic, `top_reset_random_point_mode2` (seed
-  `sorrel`) switches to mode 2 and ends with `HEAD_HIGH_WATER` at 1,961
-  against the mode-2 bound of 1,717. A mode change does not clear the mark,
-  so the mode 0 traffic before the switch may have set it. Not yet diagnosed.
+  `sorrel`) switches to mode 2 and ended with `HEAD_HIGH_WATER` at 1,961
+  against the former mode-2 bound of 1,717. A mode change does not clear the
+  mark, so the mode 0 traffic before the switch may have set it. The bound
+  is now 2,888, and the test has not been run against it.
 - No test reads a counter in the cycle it increments. The collision rule
   follows from the read being sampled in the setup cycle, and is not checked.
 - With `PAGE_LIMIT` at 8 the block keeps at most 8 pages in use but takes new
