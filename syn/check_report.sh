@@ -44,7 +44,7 @@ elif awk -v s="$slack" 'BEGIN { exit !(s > 1e6 || s < -1e6) }'; then
 fi
 
 # Count the paths
-listed=$(grep -cE '^ *[0-9]+ slack -?[0-9.]+ ps$' "$report" || true)
+listed=$(grep -cE '^ *[0-9]+ slack -?[0-9.]+ ps, [0-9]+ levels$' "$report" || true)
 detailed=$(grep -c '^Startpoint:' "$report" || true)
 [ "$listed" -eq "$paths_wanted" ] || fail "$listed paths listed, $paths_wanted wanted"
 [ "$detailed" -eq "$paths_wanted" ] || fail "$detailed paths detailed, $paths_wanted wanted"

@@ -30,6 +30,12 @@ export SYNTH_KEEP_MODULES = $(foreach unit,$(UNITS),pbm_$(unit)$$pbm_top.u_$(uni
 # Flattened into its unit, the head egress logic ran over an hour in abc.
 export SYNTH_MINIMUM_KEEP_SIZE = 0
 
+# Infer no memories. Every RAM is a pbm_ram_1r1w instance, and the other
+# arrays are flops read at several indices at once. Inferred as memories
+# with one write port per entry, they held the memory passes for over ten
+# minutes in each run.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
+
 # Register-file macros tiled by pbm_ram_1r1w
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib

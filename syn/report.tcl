@@ -12,6 +12,7 @@ set units {
   pbm_replenish pbm_mem_port pbm_head_egress pbm_regs
 }
 set path_count 20
+set path_search 20000
 
 # Read the slow corner and the netlist
 puts "report: reading the WC libraries"
@@ -37,8 +38,8 @@ while {[gets $netlist line] >= 0} {
   if {[regexp {^\s*module\s+(\S+)} $line -> name]} {
     set module [string trimleft $name \\]
     set source ""
-  } elseif {[regexp {^\s*\(\*.*src = "([^"]*)"} $line -> found]} {
-    set source $found
+  } elseif {[regexp {^\s*\(\*.*src = "([^"|]*)} $line -> found]} {
+    set source [file tail $found]
   } elseif {[regexp {^\s*\(\*} $line]} {
   } elseif {[regexp {^\s*(\S+)\s+(\\\S+|[A-Za-z_]\S*)\s*\($} $line -> type name]} {
     if {$source ne ""} {
@@ -53,13 +54,13 @@ close $netlist
 
 proc source_of {pin} {
   global cell_source
-  set cell [get_cells -of_objects $pin]
-  if {$cell eq ""} {
+  if {[get_ports -quiet [get_full_name $pin]] ne ""} {
     return "port"
   }
+  set cell [get_cells -of_objects $pin]
   set parent_module pbm_top
-  set local [get_name $cell]
   set path [get_full_name $cell]
+  set local $path
   set prefix ""
   foreach part [lrange [split $path /] 0 end-1] {
     append prefix $part
@@ -85,6 +86,30 @@ proc unit_of {path} {
   return top
 }
 
+# Name a path by its end registers, without bit indices
+proc family_of {pin} {
+  if {[get_ports -quiet [get_full_name $pin]] ne ""} {
+    set name [get_full_name $pin]
+  } else {
+    set name [get_full_name [get_cells -of_objects $pin]]
+  }
+  regsub -all {\[[0-9]+\]} $name {[]} name
+  regsub -all {_[0-9]+_} $name {_N_} name
+  return $name
+}
+
+# Count the cells between the start and the end of a path
+proc logic_levels {path} {
+  set points [get_property $path points]
+  set levels 0
+  foreach point [lrange $points 1 end-1] {
+    if {[get_property [get_property $point pin] direction] eq "output"} {
+      incr levels
+    }
+  }
+  return $levels
+}
+
 # Sum cells and area by unit
 puts "report: summing area"
 foreach unit [concat $units top] {
@@ -93,18 +118,14 @@ foreach unit [concat $units top] {
   set macros($unit) 0
   set macro_area($unit) 0.0
 }
-set foreign 0
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
   }
   set unit [unit_of [get_full_name $cell]]
   if {![info exists cells($unit)]} {
-    set foreign 1
-    set cells($unit) 0
-    set area($unit) 0.0
-    set macros($unit) 0
-    set macro_area($unit) 0.0
+    puts "error: cell [get_full_name $cell] is outside the known units"
+    exit 1
   }
   set lib_cell [get_property $cell liberty_cell]
   set cell_area [get_property $lib_cell area]
@@ -116,17 +137,13 @@ foreach cell [get_cells -hierarchical *] {
     set area($unit) [expr {$area($unit) + $cell_area}]
   }
 }
-if {$foreign} {
-  puts "error: cells outside the known units"
-  exit 1
-}
 
 set report [open $::env(REPORT_FILE) w]
 puts $report "Armadale-PBM synthesis report"
 puts $report ""
 puts $report "netlist: $::env(REPORT_NETLIST)"
 puts $report "constraints: $::env(REPORT_SDC)"
-puts $report "corner: WC (ASAP7 RVT SS, 0.63 V, 100 C) with the macro Liberty"
+puts $report "corner: WC (ASAP7 RVT SS) with the macro Liberty"
 puts $report [format "clock: clk_i %.0f ps" [get_property [get_clocks clk_i] period]]
 puts $report "wires: none (netlist before placement)"
 
@@ -163,44 +180,52 @@ foreach unit [concat $units top] {
 
 # Slack summary
 puts "report: timing"
-set worst [sta::worst_slack_cmd max]
 puts $report ""
 puts $report "## Worst setup slack"
 puts $report ""
-puts $report [format "worst setup slack: %.1f ps" $worst]
-puts $report [format "total negative slack: %.1f ps" [sta::total_negative_slack_cmd max]]
+puts $report [format "worst setup slack: %.1f ps" [worst_slack -max]]
+puts $report [format "total negative slack: %.1f ps" [total_negative_slack -max]]
 puts $report "failing setup endpoints: [sta::endpoint_violation_count max]"
 
-# Path summary
-set paths [find_timing_paths -path_delay max -group_path_count $path_count \
+# Keep the worst path of each register pair
+set paths [find_timing_paths -path_delay max -group_path_count $path_search \
   -endpoint_path_count 1 -sort_by_slack]
+set kept {}
+array set seen {}
+foreach path $paths {
+  set key "[family_of [get_property $path startpoint]] [family_of [get_property $path endpoint]]"
+  if {![info exists seen($key)]} {
+    set seen($key) 1
+    lappend kept $path
+    if {[llength $kept] == $path_count} {
+      break
+    }
+  }
+}
+
 puts $report ""
 puts $report "## Worst setup paths"
 puts $report ""
-puts $report "[llength $paths] paths, one for each endpoint."
+puts $report "[llength $kept] paths, the worst of each pair of start and end registers\
+  among the $path_search worst endpoints."
 puts $report ""
 set index 0
-foreach path $paths {
+foreach path $kept {
   incr index
   set start [get_property $path startpoint]
   set end [get_property $path endpoint]
-  puts $report [format "%2d slack %.1f ps" $index [get_property $path slack]]
+  puts $report [format "%2d slack %.1f ps, %d levels" $index [get_property $path slack] \
+    [logic_levels $path]]
   puts $report "   from [get_full_name $start] ([source_of $start])"
   puts $report "   to   [get_full_name $end] ([source_of $end])"
 }
-close $report
 
 # Path details
-report_checks -path_delay max -group_path_count $path_count \
-  -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} \
-  -digits 1 > $::env(REPORT_FILE).paths
-set report [open $::env(REPORT_FILE) a]
 puts $report ""
 puts $report "## Path details"
 puts $report ""
-set details [open $::env(REPORT_FILE).paths r]
-puts -nonewline $report [read $details]
-close $details
 close $report
-file delete $::env(REPORT_FILE).paths
+sta::redirect_file_append_begin $::env(REPORT_FILE)
+sta::report_path_ends $kept
+sta::redirect_file_end
 puts "report: wrote $::env(REPORT_FILE)"
