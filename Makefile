@@ -29,7 +29,7 @@ ELAB_STEPS := elab-sim elab-asap7
 .PHONY: help lint $(LINT_STEPS) elab $(ELAB_STEPS) test mutants model format format-check
 
 help:
-	@echo "targets: lint elab test mutants model format format-check"
+	@echo "targets: lint elab test mutants model synth format format-check"
 
 # Run every lint step and report each one
 lint:
@@ -132,10 +132,13 @@ format-check:
 	verible-verilog-format --verify --inplace $(SV_FILES)
 
 # Synthesize the full-size design and time it at the slow corner
-SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
+# SYNTH_TOP names one unit or submodule to synthesize on its own instead.
+SYNTH_TOP ?= $(TOP)
+SYNTH_WORK := $(CURDIR)/$(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_RESULTS := $(SYNTH_WORK)/results/asap7/pbm/base
+SYNTH_UNIT_ARGS := $(if $(filter $(TOP),$(SYNTH_TOP)),,DESIGN_NAME=$(SYNTH_TOP) SYNTH_KEEP_MODULES=)
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=4
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=4 $(SYNTH_UNIT_ARGS)
 
 .PHONY: synth
 synth: $(MACRO_LIB)
@@ -148,7 +151,7 @@ synth: $(MACRO_LIB)
 	@echo "synth: timing the netlist at the WC corner, log in $(SYNTH_WORK)/sta.log"
 	REPORT_LIBS="$$($(SYNTH_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  REPORT_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v REPORT_SDC=$(SYNTH_RESULTS)/1_2_yosys.sdc \
-	  REPORT_FILE=$(SYNTH_WORK)/report.txt \
+	  REPORT_FILE=$(SYNTH_WORK)/report.txt REPORT_TOP=$(SYNTH_TOP) \
 	  sta -no_init -no_splash -exit syn/report.tcl > $(SYNTH_WORK)/sta.log 2>&1 \
 	  || { grep -v "^Warning" $(SYNTH_WORK)/sta.log | tail -20; exit 1; }
-	syn/check_report.sh $(SYNTH_WORK)/report.txt
+	syn/check_report.sh $(SYNTH_WORK)/report.txt $(SYNTH_TOP)

@@ -3,10 +3,14 @@
 
 set -euo pipefail
 
-report=${1:?usage: check_report.sh REPORT}
+report=${1:?usage: check_report.sh REPORT [TOP]}
+top=${2:-pbm_top}
 paths_wanted=20
-units="pbm_ingress pbm_tail_writer pbm_page_alloc pbm_lookahead pbm_replenish
-  pbm_mem_port pbm_head_egress pbm_regs top_level ram_macros total"
+units="top_level ram_macros total"
+if [ "$top" = pbm_top ]; then
+  units="pbm_ingress pbm_tail_writer pbm_page_alloc pbm_lookahead pbm_replenish
+    pbm_mem_port pbm_head_egress pbm_regs $units"
+fi
 failed=0
 
 fail() {
@@ -27,13 +31,15 @@ done
 # Check each area row
 for unit in $units; do
   row=$(awk -v unit="$unit" '/^## Area by unit/{area = 1; next} /^## /{area = 0}
-    area && $1 == unit' "$report")
+    area && $1 == unit {print; exit}' "$report")
   if ! [[ $row =~ ^$unit\ +[0-9]+\ +[0-9]+\.[0-9]+$ ]]; then
     fail "area row for $unit is missing or unparsed"
   fi
 done
 macros=$(awk '$1 == "ram_macros" {print $2; exit}' "$report")
-[ "${macros:-0}" -gt 0 ] || fail "the netlist has no RAM macros"
+if [ "$top" = pbm_top ] && [ "${macros:-0}" -eq 0 ]; then
+  fail "the netlist has no RAM macros"
+fi
 
 # Check the slack
 slack=$(sed -n 's/^worst setup slack: \(-\?[0-9.]*\) ps$/\1/p' "$report")
@@ -46,8 +52,10 @@ fi
 # Count the paths
 listed=$(grep -cE '^ *[0-9]+ slack -?[0-9.]+ ps, [0-9]+ levels$' "$report" || true)
 detailed=$(grep -c '^Startpoint:' "$report" || true)
-[ "$listed" -eq "$paths_wanted" ] || fail "$listed paths listed, $paths_wanted wanted"
-[ "$detailed" -eq "$paths_wanted" ] || fail "$detailed paths detailed, $paths_wanted wanted"
+if [ "$listed" -eq 0 ] || [ "$listed" -gt "$paths_wanted" ]; then
+  fail "$listed paths listed, 1 to $paths_wanted wanted"
+fi
+[ "$detailed" -eq "$listed" ] || fail "$detailed paths detailed, $listed listed"
 if grep -q '(no source attribute)' "$report"; then
   echo "check: note, some path ends have no source attribute"
 fi

@@ -1,15 +1,20 @@
 # Synthesis area and timing report
 
-foreach name {REPORT_LIBS REPORT_NETLIST REPORT_SDC REPORT_FILE} {
+foreach name {REPORT_LIBS REPORT_NETLIST REPORT_SDC REPORT_FILE REPORT_TOP} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts "error: $name is not set"
     exit 1
   }
 }
 
-set units {
-  pbm_ingress pbm_tail_writer pbm_page_alloc pbm_lookahead
-  pbm_replenish pbm_mem_port pbm_head_egress pbm_regs
+# A unit synthesized on its own is reported as one top-level row
+set top $::env(REPORT_TOP)
+set units {}
+if {$top eq "pbm_top"} {
+  set units {
+    pbm_ingress pbm_tail_writer pbm_page_alloc pbm_lookahead
+    pbm_replenish pbm_mem_port pbm_head_egress pbm_regs
+  }
 }
 set path_count 20
 set path_search 20000
@@ -21,7 +26,7 @@ foreach lib $::env(REPORT_LIBS) {
 }
 puts "report: reading $::env(REPORT_NETLIST)"
 read_verilog $::env(REPORT_NETLIST)
-link_design pbm_top
+link_design $top
 read_sdc $::env(REPORT_SDC)
 
 # Time data pins only, because the reset has no buffer tree before placement.
@@ -53,12 +58,12 @@ while {[gets $netlist line] >= 0} {
 close $netlist
 
 proc source_of {pin} {
-  global cell_source
+  global cell_source top
   if {[get_ports -quiet [get_full_name $pin]] ne ""} {
     return "port"
   }
   set cell [get_cells -of_objects $pin]
-  set parent_module pbm_top
+  set parent_module $top
   set path [get_full_name $cell]
   set local $path
   set prefix ""
@@ -78,9 +83,9 @@ proc source_of {pin} {
 }
 
 proc unit_of {path} {
-  set top [lindex [split $path /] 0]
-  set cell [get_cells -quiet $top]
-  if {$cell ne "" && [get_property $cell is_hierarchical]} {
+  global units
+  set cell [get_cells -quiet [lindex [split $path /] 0]]
+  if {$units ne {} && $cell ne "" && [get_property $cell is_hierarchical]} {
     return [lindex [split [get_property $cell ref_name] "\$"] 0]
   }
   return top
@@ -139,7 +144,7 @@ foreach cell [get_cells -hierarchical *] {
 }
 
 set report [open $::env(REPORT_FILE) w]
-puts $report "Armadale-PBM synthesis report"
+puts $report "Armadale-PBM synthesis report for $top"
 puts $report ""
 puts $report "netlist: $::env(REPORT_NETLIST)"
 puts $report "constraints: $::env(REPORT_SDC)"
