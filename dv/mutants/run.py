@@ -22,6 +22,9 @@ WORK = ROOT / "build" / "mutants"
 RTL = ROOT / "rtl"
 TESTS = run_tests.BUILD_ROOT
 
+# Allow a loaded host to finish a top-level build
+BUILD_TIMEOUT = 3600
+
 print_lock = threading.Lock()
 
 
@@ -36,7 +39,12 @@ def share_objects():
         return False
     os.environ.setdefault("OBJCACHE", "ccache")
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-    os.environ.setdefault("CCACHE_SLOPPINESS", "include_file_mtime,include_file_ctime,time_macros")
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+
+    # Compile without Verilator's precompiled header. GCC writes it
+    # differently on every build, so ccache would miss on every file
+    # that includes it.
+    os.environ["MAKEFLAGS"] = (os.environ.get("MAKEFLAGS", "") + " VK_PCH_I_FAST= VK_PCH_I_SLOW=").strip()
     return True
 
 
@@ -78,8 +86,7 @@ def prepare(row, mounted):
     return copy, apply(row, copy / "rtl")
 
 
-def run_tests_command(copy, pattern, mounted):
-    command = [sys.executable, "dv/run_tests.py", "--filter", pattern, "-j", "2"]
+def in_copy(copy, command, mounted):
     if not mounted:
         return command, copy
 
@@ -89,6 +96,12 @@ def run_tests_command(copy, pattern, mounted):
     script = (f'mount --bind "{copy / "rtl"}" "{RTL}" && '
               f'mount --bind "{copy / "tests"}" "{TESTS}" && exec "$@"')
     return ["unshare", "--mount", "--propagation", "private", "sh", "-c", script, "sh"] + command, ROOT
+
+
+def run_tests_command(copy, pattern, mounted):
+    command = [sys.executable, "dv/run_tests.py", "--filter", pattern, "-j", "2",
+               "--build-timeout", str(BUILD_TIMEOUT)]
+    return in_copy(copy, command, mounted)
 
 
 def run_against(row, pattern, mounted):
@@ -123,17 +136,30 @@ def verdict(ends, expected):
     return "NOT DECIDED (" + ",".join(sorted(set(outcomes))) + ")"
 
 
-def build_unmutated(tests):
-    """Build each test's design once, unmutated, so the mutants start from its objects."""
+def build_only(pattern):
+    """Build each matching test's design once, without running it."""
+    tests, _ = run_tests.discover()
     builds = run_tests.Builds(build_jobs=max(1, (os.cpu_count() or 1) // run_tests.MAX_BUILDS),
-                              build_timeout=run_tests.BUILD_TIMEOUT)
+                              build_timeout=BUILD_TIMEOUT)
     keys = {}
     for test in tests:
-        if test.kind != "pytest":
+        if test.kind != "pytest" and re.search(pattern, test.name):
             keys.setdefault(test.build_key(), test)
     with concurrent.futures.ThreadPoolExecutor(max_workers=run_tests.MAX_BUILDS) as pool:
         results = list(pool.map(builds.get, keys.values()))
-    return all(ok for ok, _, _ in results)
+    return 0 if all(ok for ok, _, _ in results) else 1
+
+
+def build_unmutated(pattern, mounted):
+    """Build the unmutated design where the mutants build, so ccache holds its objects."""
+    if not mounted:
+        return True
+    copy = WORK / "unmutated"
+    shutil.rmtree(copy / "rtl", ignore_errors=True)
+    shutil.copytree(RTL, copy / "rtl")
+    (copy / "tests").mkdir(parents=True, exist_ok=True)
+    command, cwd = in_copy(copy, [sys.executable, "dv/mutants/run.py", "--build-only", pattern], mounted)
+    return subprocess.run(command, cwd=cwd).returncode == 0
 
 
 def main():
@@ -141,7 +167,10 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids to run; default every row with a test")
     parser.add_argument("--against", metavar="REGEX", help="run the given rows against every matching test")
     parser.add_argument("-j", type=int, default=4, metavar="N", help="mutants at once")
+    parser.add_argument("--build-only", metavar="REGEX", help=argparse.SUPPRESS)
     arguments = parser.parse_args()
+    if arguments.build_only:
+        return build_only(arguments.build_only)
 
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
     tests, errors = run_tests.discover()
@@ -178,11 +207,11 @@ def main():
 
     mounted = share_objects() and can_mount()
     start = time.monotonic()
-    needed = {test.name: test for row in selected for test in plan[row["id"]]}
+    needed = sorted({test.name for row in selected for test in plan[row["id"]]})
     print(f"mutants: {len(selected)} rows, {max(1, arguments.j)} at once, "
           + ("each in a private mount of its RTL copy" if mounted else "each in a full copy of the tree"),
           flush=True)
-    if mounted and not build_unmutated(needed.values()):
+    if not build_unmutated("^(" + "|".join(re.escape(name) for name in needed) + ")$", mounted):
         print("mutants: the unmutated design does not build")
         return 1
 
