@@ -109,7 +109,11 @@ says so.
        1.0 ns per compare level gives 5 stages plus the key update).
      - missed target
      - Mode 2 takes its winner from the 64-queue subtree (3 stages).
-     - ``replenish_mode2_mixed``, ``top_uc1_mode2_*``: passing. ``make synth`` slack: not yet measured
+     - ``replenish_mode2_mixed``, ``top_uc1_mode2_*``: passing. The full
+       513-leaf tree on its own has +850 ps of setup slack at the slow
+       corner before placement, and its two-level stages +1,515 ps
+       (``make synth SYNTH_TOP=pbm_tournament``). The full design is not
+       yet measured.
    * - DR-12
      - Mode 2 at 0.244 writes per cycle with a 132-cycle write lifetime needs
        32.2 writes outstanding.

@@ -86,7 +86,7 @@ the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
 | `make test` | Builds and runs every test listed in a `tests.toml` under `dv/`, in parallel, and ends with `summary: N passed, M failed` |
 | `make mutants` | Applies each row of the mutant table to a copy of the tree and runs its test |
 | `make model` | Runs the Murphi models in `model/`, outside CI |
-| `make synth` | Synthesizes the full-size design for ASAP7 and times it at the slow corner |
+| `make synth` | Synthesizes the full-size design for ASAP7 and times it at the slow corner, or one unit on its own with `SYNTH_TOP=pbm_replenish` (any module name), and writes `build/synth/TOP/report.txt` |
 | `make format`, `make format-check` | Formats the RTL with Verible, or checks it |
 
 CI (`.ci/run`) runs `make lint elab mutants test`. You can run a subset of the tests
@@ -115,7 +115,7 @@ reordering random within the contract).
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | not yet measured | no test yet |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions: every run into mode 0 or 1 passes (order, no miss, fixed delay); the two line-rate runs into mode 2 showed 8 head misses each before the mode-2 changes to the grant path and transfers, and have not been run since; they pass at 30% load | `make test` (`top_mode_change_*`) |
-| Setup slack at 400 MHz, slow corner | at least 0 | not yet measured | `make synth` |
+| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm² | `make synth`, with `SYNTH_TOP=pbm_tournament` and `SYNTH_TOP=pbm_find_first` |
 | Mutants caught | 30 drawn, at most 2 waived | 8 drawn so far: 6 killed, 2 waived as equivalent | `make mutants` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
@@ -342,6 +342,13 @@ the `known failures` line without failing.
 - After a write time-out followed by a flush, the flushed queue's blocks that
   were never written keep their tail slots until reset.
 - The page allocator has no unit test.
+- `make synth` has not yet finished for the full design, nor for
+  `pbm_replenish` on its own, where ABC mapped the leader lists for over 45
+  minutes on a loaded machine. The setup slack, cell count and area of the
+  design are therefore not measured, and neither are the RAM read muxes of
+  the 4,096-cell tiles or the landing and egress paths. Only the tournament
+  and the round-robin find-first have been timed, each on its own (see
+  Measured results).
 - The read and write trackers of the memory port each keep a free-running
   cycle stamp for their deadlines. It toggles every cycle, so the block can
   never meet the quiet window of use case 3 as built, and the two copies
