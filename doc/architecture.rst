@@ -72,7 +72,8 @@ build replaces ``pbm_ram_1r1w`` with a version tiled from
      - ``pbm_leader_lists``, ``pbm_tournament``
      - Deficits, leader lists, the decision timer and the tournament tree.
    * - ``pbm_mem_port``
-     - ``pbm_write_tracker``, ``pbm_read_tracker``
+     - ``pbm_write_tracker``, ``pbm_read_tracker`` (with ``pbm_read_address``,
+       ``pbm_read_landing`` and ``pbm_read_retire``)
      - The AXI4 manager, write and read records, the landing table, deadlines
        and the quarantine after reset.
    * - ``pbm_head_egress``

@@ -51,15 +51,11 @@ module pbm_read_tracker
   // been processed.
   localparam int unsigned EXPIRE_AGE = READ_DEADLINE + READ_DEADLINE_GRACE + 1;
   localparam int unsigned STAMP_BITS = $clog2(EXPIRE_AGE + 1);
-  localparam int unsigned OFFSET_BITS = $clog2(PAGE_BYTES);
-  localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
-  localparam int unsigned TABLE_BITS = MAX_BLOCK_CELLS * SLOT_BITS;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned FIFO_COUNT_BITS = $clog2(FIFO_DEPTH + 1);
 
   typedef logic [STAMP_BITS-1:0] stamp_t;
   typedef logic [FIFO_COUNT_BITS-1:0] fifo_count_t;
-  typedef slot_t [MAX_BLOCK_CELLS-1:0] slot_list_t;
 
   // Record states
   // SHOWN records have ARVALID on the bus, and their deadline runs from
@@ -76,18 +72,10 @@ module pbm_read_tracker
     RECORD_HELD    = 3'd6
   } record_state_e;
 
-  typedef struct packed {
-    axi_id_t    id;
-    axi_addr_t  addr;
-    logic [7:0] len;
-  } address_entry_t;
-
   // Mode geometry
   beat_t last_beat;
-  logic [7:0] burst_len;
 
   assign last_beat = beat_t'(block_cells_i - 1'b1);
-  assign burst_len = 8'(block_cells_i - 1'b1);
 
   // Cycle stamp
   stamp_t now_q;
@@ -121,7 +109,8 @@ module pbm_read_tracker
 
   logic [READ_IDS-1:0] free;
   logic [READ_IDS-1:0] available;
-  logic [READ_IDS-1:0] retiring_q;
+  logic [READ_IDS-1:0] retiring;
+  logic [READ_IDS-1:0] done;
   logic [READ_IDS-1:0] expired;
   logic [READ_IDS-1:0] pending;
   logic [READ_IDS-1:0] timing;
@@ -129,7 +118,7 @@ module pbm_read_tracker
   always_comb begin
     for (int unsigned i = 0; i < READ_IDS; i++) begin
       free[i] = state_q[i] == RECORD_FREE;
-      available[i] = free[i] && !retiring_q[i];
+      available[i] = free[i] && !retiring[i];
       expired[i] = state_q[i] == RECORD_EXPIRED;
       pending[i] = !(state_q[i] inside {RECORD_FREE, RECORD_HELD});
       timing[i] = state_q[i] inside {RECORD_SHOWN, RECORD_ACTIVE, RECORD_BROKEN};
@@ -152,63 +141,41 @@ module pbm_read_tracker
 
   // Command intake
   logic address_push_ready;
-  logic address_pop_valid;
   logic cmd_fire;
-  address_entry_t address_entry;
-  logic [OFFSET_BITS-1:0] block_offset;
-  logic [DRAM_SPAN_BITS-1:0] span;
 
   assign read_id_available_o = !quarantine_i && (|available);
   assign read_cmd_ready_o = read_id_available_o && address_push_ready;
   assign cmd_fire = read_cmd_valid_i && read_cmd_ready_o;
 
-  // Form the block address by shifts
-  assign block_offset = OFFSET_BITS'(read_cmd_i.block) << (CELL_SHIFT + 32'(block_shift_i));
-  assign span = (DRAM_SPAN_BITS'(read_cmd_i.page) << OFFSET_BITS) | DRAM_SPAN_BITS'(block_offset);
-  assign address_entry.id = alloc_id;
-  assign address_entry.addr = {dram_base_i, span};
-  assign address_entry.len = burst_len;
-
   // Address channel
-  address_entry_t address_head;
   fifo_count_t address_count;
-  logic ar_shown_q;
   logic ar_show;
   logic ar_fire;
 
-  assign m_axi_arvalid_o = address_pop_valid;
-  assign ar_fire = m_axi_arvalid_o && m_axi_arready_i;
-  assign ar_show = m_axi_arvalid_o && !ar_shown_q;
-
-  pbm_fifo #(
-      .T    (address_entry_t),
+  pbm_read_address #(
       .DEPTH(FIFO_DEPTH)
-  ) u_address_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(cmd_fire),
-      .push_ready_o(address_push_ready),
-      .push_data_i (address_entry),
-      .pop_valid_o (address_pop_valid),
-      .pop_ready_i (m_axi_arready_i),
-      .pop_data_o  (address_head),
-      .count_o     (address_count)
+  ) u_address (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .block_cells_i  (block_cells_i),
+      .block_shift_i  (block_shift_i),
+      .dram_base_i    (dram_base_i),
+      .push_valid_i   (cmd_fire),
+      .push_ready_o   (address_push_ready),
+      .push_id_i      (alloc_id),
+      .push_page_i    (read_cmd_i.page),
+      .push_block_i   (read_cmd_i.block),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .show_o         (ar_show),
+      .fire_o         (ar_fire),
+      .count_o        (address_count)
   );
-
-  assign m_axi_arid_o = address_head.id;
-  assign m_axi_araddr_o = address_head.addr;
-  assign m_axi_arlen_o = address_head.len;
-  assign m_axi_arsize_o = AXI_SIZE_CELL;
-  assign m_axi_arburst_o = AXI_BURST_INCR;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_shown_q <= 1'b0;
-    end else begin
-      ar_shown_q <= m_axi_arvalid_o && !m_axi_arready_i;
-    end
-  end
 
   // Beat capture
   logic r_valid_q;
@@ -216,8 +183,6 @@ module pbm_read_tracker
   axi_id_t r_id_q;
   axi_resp_e r_resp_q;
   logic r_last_q;
-  tag_t r_tag_q;
-  cell_data_t r_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,13 +197,6 @@ module pbm_read_tracker
       r_id_q    <= m_axi_rid_i;
       r_resp_q  <= axi_resp_e'(m_axi_rresp_i);
       r_last_q  <= m_axi_rlast_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m_axi_rvalid_i && m_axi_rready_o) begin
-      r_tag_q  <= m_axi_ruser_i;
-      r_data_q <= m_axi_rdata_i;
     end
   end
 
@@ -303,13 +261,13 @@ module pbm_read_tracker
       end
 
       // Start the deadline and accept the address
-      if (ar_show && (address_head.id == axi_id_t'(i))) begin
+      if (ar_show && (m_axi_arid_o == axi_id_t'(i))) begin
         start_d[i] = now_q;
         if (state_q[i] == RECORD_QUEUED) begin
           state_d[i] = RECORD_SHOWN;
         end
       end
-      if (ar_fire && (address_head.id == axi_id_t'(i)) &&
+      if (ar_fire && (m_axi_arid_o == axi_id_t'(i)) &&
           (state_q[i] inside {RECORD_QUEUED, RECORD_SHOWN})) begin
         state_d[i] = RECORD_ACTIVE;
       end
@@ -377,136 +335,50 @@ module pbm_read_tracker
     end
   end
 
-  // Landing table
+  // Landing
   logic table_read;
   axi_id_t table_read_id;
-  logic [TABLE_BITS-1:0] table_word;
-  slot_list_t table_slots;
 
   assign table_read = r_keep || synth_go;
   assign table_read_id = r_keep ? r_id_q : synth_id;
 
-  pbm_ram_1r1w #(
-      .DEPTH(READ_IDS),
-      .WIDTH(TABLE_BITS)
-  ) u_landing_table (
-      .clk_i       (clk_i),
-      .write_en_i  (cmd_fire),
-      .write_addr_i(alloc_id),
-      .write_data_i(read_cmd_i.slots),
-      .read_en_i   (table_read),
-      .read_addr_i (table_read_id),
-      .read_data_o (table_word)
+  pbm_read_landing u_landing (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .capture_i      (m_axi_rvalid_i && m_axi_rready_o),
+      .capture_data_i (m_axi_rdata_i),
+      .capture_tag_i  (m_axi_ruser_i),
+      .captured_i     (r_valid_q),
+      .write_en_i     (cmd_fire),
+      .write_id_i     (alloc_id),
+      .write_slots_i  (read_cmd_i.slots),
+      .lookup_valid_i (table_read),
+      .lookup_id_i    (table_read_id),
+      .lookup_synth_i (!r_keep),
+      .lookup_beat_i  (r_keep ? r_beat : synth_beat),
+      .lookup_poison_i(!r_keep || r_resp_q[1] || poison_q[r_id_q]),
+      .landing_valid_o(landing_valid_o),
+      .landing_o      (landing_o)
   );
-
-  assign table_slots = slot_list_t'(table_word);
-
-  // Landing stage
-  // Data and tag follow every captured beat, so their load enable comes from
-  // a flop. A synthesized beat zeroes them at the output instead.
-  logic land_valid_q;
-  logic land_synth_q;
-  beat_t land_beat_q;
-  logic land_poison_q;
-  tag_t land_tag_q;
-  cell_data_t land_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      land_valid_q  <= 1'b0;
-      land_synth_q  <= 1'b0;
-      land_beat_q   <= '0;
-      land_poison_q <= 1'b0;
-    end else begin
-      land_valid_q <= table_read;
-      land_synth_q <= !r_keep;
-      if (table_read) begin
-        land_beat_q   <= r_keep ? r_beat : synth_beat;
-        land_poison_q <= !r_keep || r_resp_q[1] || poison_q[r_id_q];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_valid_q) begin
-      land_tag_q  <= r_tag_q;
-      land_data_q <= r_data_q;
-    end
-  end
-
-  assign landing_valid_o = land_valid_q;
-  assign landing_o.slot = table_slots[land_beat_q];
-  assign landing_o.poison = land_poison_q;
-  assign landing_o.tag = land_synth_q ? '0 : land_tag_q;
-  assign landing_o.data = land_synth_q ? '0 : land_data_q;
 
   // Retire reads in acceptance order
-  // A read completes with its last beat, from R or synthesized, in the cycle
-  // the beat is looked up. Completions come in any order, at most one per
-  // cycle. The ring head retires one cycle after its own completion at the
-  // earliest, so the retired count moves only after the last beat has landed.
-  localparam int unsigned RING_COUNT_BITS = $clog2(READ_IDS + 1);
-
   logic complete;
-  axi_id_t complete_id;
-  logic [READ_IDS-1:0] done_q;
-  logic [READ_IDS-1:0] done_d;
-  logic [READ_IDS-1:0] retiring_d;
-  logic ring_ready;
-  logic ring_valid;
-  axi_id_t ring_head;
-  logic [RING_COUNT_BITS-1:0] ring_count;
-  logic retire;
-  read_seq_t retired_q;
+  logic ring_busy;
 
   assign complete = (r_keep && r_final) || (synth_go && synth_final);
-  assign complete_id = table_read_id;
-  assign retire = ring_valid && done_q[ring_head];
 
-  pbm_fifo #(
-      .T    (axi_id_t),
-      .DEPTH(READ_IDS)
-  ) u_retire_ring (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(cmd_fire),
-      .push_ready_o(ring_ready),
-      .push_data_i (alloc_id),
-      .pop_valid_o (ring_valid),
-      .pop_ready_i (retire),
-      .pop_data_o  (ring_head),
-      .count_o     (ring_count)
+  pbm_read_retire u_retire (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .accept_i      (cmd_fire),
+      .accept_id_i   (alloc_id),
+      .complete_i    (complete),
+      .complete_id_i (table_read_id),
+      .retiring_o    (retiring),
+      .done_o        (done),
+      .busy_o        (ring_busy),
+      .read_retired_o(read_retired_o)
   );
-
-  always_comb begin
-    done_d = done_q;
-    retiring_d = retiring_q;
-    if (retire) begin
-      done_d[ring_head] = 1'b0;
-      retiring_d[ring_head] = 1'b0;
-    end
-    if (complete) begin
-      done_d[complete_id] = 1'b1;
-    end
-    if (cmd_fire) begin
-      retiring_d[alloc_id] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q     <= '0;
-      retiring_q <= '0;
-      retired_q  <= '0;
-    end else begin
-      done_q     <= done_d;
-      retiring_q <= retiring_d;
-      retired_q  <= retired_q + read_seq_t'(retire);
-    end
-  end
-
-  assign read_retired_o = retired_q;
 
   // Events
   always_comb begin
@@ -533,8 +405,8 @@ module pbm_read_tracker
   end
 
   assign queue_busy = (|queue_match) || (read_cmd_valid_i && (read_cmd_i.queue == flush_queue_i));
-  assign idle_d = !(|pending) && !address_pop_valid && !r_valid_q && !land_valid_q &&
-      !read_cmd_valid_i && !ring_valid;
+  assign idle_d = !(|pending) && !m_axi_arvalid_o && !r_valid_q && !landing_valid_o &&
+      !read_cmd_valid_i && !ring_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,43 +426,29 @@ module pbm_read_tracker
   logic [READ_IDS-1:0] beats_over;
   logic [READ_IDS-1:0] pending_outside;
   logic complete_open;
-  logic unused_ring_ready;
 
   always_comb begin
     for (int unsigned i = 0; i < READ_IDS; i++) begin
       queued[i] = state_q[i] inside {RECORD_QUEUED, RECORD_SHOWN};
       beats_over[i] = pending[i] && (beats_q[i] > last_beat);
-      pending_outside[i] = pending[i] && (!retiring_q[i] || done_q[i]);
+      pending_outside[i] = pending[i] && (!retiring[i] || done[i]);
     end
   end
 
-  assign complete_open = !(state_d[complete_id] inside {RECORD_FREE, RECORD_HELD});
-  assign unused_ring_ready = ring_ready;
+  assign complete_open = !(state_d[table_read_id] inside {RECORD_FREE, RECORD_HELD});
 
   // Assertions
-  `PBM_ASSERT_KNOWN(arvalid_known_a, m_axi_arvalid_o)
   `PBM_ASSERT_KNOWN(rvalid_known_a, m_axi_rvalid_i)
   `PBM_ASSERT_KNOWN(cmd_valid_known_a, read_cmd_valid_i)
-  `PBM_ASSERT_KNOWN(landing_valid_known_a, landing_valid_o)
-  `PBM_ASSERT_STABLE(ar_stable_a, m_axi_arvalid_o, m_axi_arready_i, {
-                     m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o})
   `PBM_ASSERT_NEVER(ar_quarantine_a, quarantine_i && m_axi_arvalid_o)
   `PBM_ASSERT(alloc_free_a, cmd_fire |-> free[alloc_id])
-  `PBM_ASSERT(alloc_retired_a, cmd_fire |-> !retiring_q[alloc_id])
-  `PBM_ASSERT_NEVER(ring_overflow_a, cmd_fire && !ring_ready)
-  `PBM_ASSERT(ring_count_a, 32'(ring_count) == $countones(retiring_q))
-  `PBM_ASSERT(ring_head_member_a, ring_valid |-> retiring_q[ring_head])
-  `PBM_ASSERT_NEVER(done_outside_a, |(done_q & ~retiring_q))
+  `PBM_ASSERT(alloc_retired_a, cmd_fire |-> !retiring[alloc_id])
   `PBM_ASSERT_NEVER(pending_outside_a, |pending_outside)
-  `PBM_ASSERT(complete_once_a, complete |-> retiring_q[complete_id] && !done_q[complete_id])
   `PBM_ASSERT_NEVER(complete_open_a, complete && complete_open)
-  `PBM_ASSERT(retired_step_a, retired_q != $past(retired_q) |-> $past(retire))
-  `PBM_ASSERT_KNOWN(retired_known_a, read_retired_o)
   `PBM_ASSERT(ar_unique_a, ar_show |-> state_q[m_axi_arid_o] == RECORD_QUEUED)
   `PBM_ASSERT(address_fifo_count_a, $countones(queued) <= int'(address_count))
   `PBM_ASSERT(landing_owner_a,
               table_read |-> state_q[table_read_id] == (r_keep ? RECORD_ACTIVE : RECORD_EXPIRED))
-  `PBM_ASSERT_NEVER(table_collision_a, cmd_fire && table_read && (alloc_id == table_read_id))
   `PBM_ASSERT(expire_one_a, $onehot0(expire))
   `PBM_ASSERT_NEVER(beats_range_a, |beats_over)
   `PBM_ASSERT(geometry_stable_a, !idle_q |=> $stable(block_cells_i) && $stable(block_shift_i))
@@ -598,7 +456,5 @@ module pbm_read_tracker
   `PBM_COVER(read_expire_c, |expire)
   `PBM_COVER(held_released_c, r_live && (r_state == RECORD_HELD) && r_last_q)
   `PBM_COVER(synth_behind_r_c, (|expired) && r_keep)
-  `PBM_COVER(retire_waits_c, ring_valid && !done_q[ring_head] && (|(done_q & retiring_q)))
-  `PBM_COVER(ring_full_c, 32'(ring_count) == READ_IDS)
 
 endmodule

@@ -17,6 +17,9 @@ rtl/pbm_lookahead.sv
 rtl/pbm_mem_port.sv
 rtl/pbm_occupancy_counter.sv
 rtl/pbm_page_alloc.sv
+rtl/pbm_read_address.sv
+rtl/pbm_read_landing.sv
+rtl/pbm_read_retire.sv
 rtl/pbm_read_tracker.sv
 rtl/pbm_regs.sv
 rtl/pbm_replenish.sv
