@@ -584,6 +584,12 @@ and its slot is read from the landing table, and ``landing`` is valid two
 cycles after the R handshake. Beats missing after the read deadline are
 synthesized in cycles without an R beat.
 
+Both trackers stamp their deadlines from one shared time base in
+``pbm_mem_port``. It steps in every cycle in which a read record is pending
+or a write record is live, and holds otherwise. Every deadline runs only
+while its own record is outstanding, so it counts exactly the cycles it
+would count on a free-running clock, and an idle port toggles nothing.
+
 Reads retire in the order their commands were accepted. The read IDs enter a
 32-entry ring as commands are accepted, and a done flag is set for an ID as
 the last beat of its read is looked up. The ring head retires one cycle

@@ -97,6 +97,21 @@ module pbm_mem_port
     end
   end
 
+  // Time base
+  // Both trackers stamp their deadlines from one count, which steps only
+  // while a read or write is outstanding, so an idle port holds it.
+  time_base_t now_q;
+  logic read_timing;
+  logic write_timing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else if (read_timing || write_timing) begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
   // Write side
   memory_events_t write_events;
   logic write_quiet;
@@ -134,6 +149,8 @@ module pbm_mem_port
       .write_beat_i      (write_beat_i),
       .write_rsp_valid_o (write_rsp_valid_o),
       .write_rsp_o       (write_rsp_o),
+      .now_i             (now_q),
+      .timing_o          (write_timing),
       .flush_queue_i     (flush_i.queue),
       .flush_quiet_o     (write_quiet),
       .events_o          (write_events),
@@ -173,6 +190,8 @@ module pbm_mem_port
       .landing_valid_o    (landing_valid_o),
       .landing_o          (landing_o),
       .read_retired_o     (read_retired_o),
+      .now_i              (now_q),
+      .timing_o           (read_timing),
       .flush_queue_i      (flush_i.queue),
       .flush_quiet_o      (read_quiet),
       .events_o           (read_events),

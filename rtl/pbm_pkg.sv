@@ -77,6 +77,9 @@ package pbm_pkg;
   localparam int unsigned WRITE_RESP_DEADLINE = 64;
   localparam int unsigned WRITE_RESP_GRACE = 16;
 
+  // Memory port time base, wide enough for the longer deadline
+  localparam int unsigned TIME_BASE_BITS = $clog2(READ_DEADLINE + READ_DEADLINE_GRACE + 2);
+
   // Scalar types
   typedef logic [QUEUE_BITS-1:0] queue_t;
   typedef logic [PART_BITS-1:0] participant_t;
@@ -93,6 +96,7 @@ package pbm_pkg;
   typedef logic [TAG_BITS-1:0] tag_t;
   typedef logic [AXI_ID_BITS-1:0] axi_id_t;
   typedef logic [READ_SEQ_BITS-1:0] read_seq_t;
+  typedef logic [TIME_BASE_BITS-1:0] time_base_t;
   typedef logic [AXI_ADDR_BITS-1:0] axi_addr_t;
   typedef logic [DRAM_BASE_BITS-1:0] dram_base_t;
   typedef logic [COUNTER_BITS-1:0] counter_t;

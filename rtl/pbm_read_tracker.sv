@@ -39,6 +39,9 @@ module pbm_read_tracker
 
     output read_seq_t read_retired_o,
 
+    input  time_base_t now_i,
+    output logic       timing_o,
+
     input  queue_t         flush_queue_i,
     output logic           flush_quiet_o,
     output memory_events_t events_o,
@@ -77,16 +80,10 @@ module pbm_read_tracker
 
   assign last_beat = beat_t'(block_cells_i - 1'b1);
 
-  // Cycle stamp
-  stamp_t now_q;
+  // Time base
+  stamp_t now;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
+  assign now = stamp_t'(now_i);
 
   // Data ready
   // Responses are taken from the first cycle after reset, so one still in
@@ -124,6 +121,9 @@ module pbm_read_tracker
       timing[i] = state_q[i] inside {RECORD_SHOWN, RECORD_ACTIVE, RECORD_BROKEN};
     end
   end
+
+  // Deadlines run only while a record is pending
+  assign timing_o = |pending;
 
   // Pick a free record
   // A record is taken again only once its read has retired, so the
@@ -262,7 +262,7 @@ module pbm_read_tracker
 
       // Start the deadline and accept the address
       if (ar_show && (m_axi_arid_o == axi_id_t'(i))) begin
-        start_d[i] = now_q;
+        start_d[i] = now;
         if (state_q[i] == RECORD_QUEUED) begin
           state_d[i] = RECORD_SHOWN;
         end
@@ -307,7 +307,7 @@ module pbm_read_tracker
       end
 
       // Expire at the deadline
-      if (timing[i] && ((now_q - start_q[i]) == stamp_t'(EXPIRE_AGE)) &&
+      if (timing[i] && ((now - start_q[i]) == stamp_t'(EXPIRE_AGE)) &&
           (state_d[i] inside {RECORD_SHOWN, RECORD_ACTIVE, RECORD_BROKEN})) begin
         state_d[i] = RECORD_EXPIRED;
         expire[i]  = 1'b1;
@@ -438,6 +438,10 @@ module pbm_read_tracker
   assign complete_open = !(state_d[table_read_id] inside {RECORD_FREE, RECORD_HELD});
 
   // Assertions
+  if (STAMP_BITS > TIME_BASE_BITS) begin : g_time_base_check
+    $error("pbm_read_tracker: the time base is narrower than the read deadline");
+  end
+
   `PBM_ASSERT_KNOWN(rvalid_known_a, m_axi_rvalid_i)
   `PBM_ASSERT_KNOWN(cmd_valid_known_a, read_cmd_valid_i)
   `PBM_ASSERT_NEVER(ar_quarantine_a, quarantine_i && m_axi_arvalid_o)

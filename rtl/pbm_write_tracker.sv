@@ -42,6 +42,9 @@ module pbm_write_tracker
     output logic        write_rsp_valid_o,
     output write_rsp_t  write_rsp_o,
 
+    input  time_base_t now_i,
+    output logic       timing_o,
+
     input  queue_t         flush_queue_i,
     output logic           flush_quiet_o,
     output memory_events_t events_o,
@@ -75,16 +78,13 @@ module pbm_write_tracker
   assign last_beat = beat_t'(block_cells_i - 1'b1);
   assign burst_len = 8'(block_cells_i - 1'b1);
 
-  // Cycle stamp
-  stamp_t now_q;
+  // Time base
+  // The response deadline needs fewer bits than the shared count.
+  stamp_t now;
+  logic   unused_now;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
+  assign now = stamp_t'(now_i);
+  assign unused_now = ^now_i[TIME_BASE_BITS-1:STAMP_BITS];
 
   // Response ready
   // Responses are taken from the first cycle after reset, so one still in
@@ -301,11 +301,14 @@ module pbm_write_tracker
 
   assign head_live = head_q != tail_q;
   assign head_armed = head_live && aw_done_q[head_index] && w_done_q[head_index];
-  assign head_age = now_q - stamp_q[head_index];
+  assign head_age = now - stamp_q[head_index];
   assign b_live = b_valid_q && !b_late_q && !stopped_q;
   assign b_match = b_live && (b_id_q == '0) && head_armed;
   assign b_violation = b_live && !b_match;
   assign expire = !stopped_q && head_armed && !b_match && (head_age >= stamp_t'(TIMEOUT_AGE));
+
+  // Deadlines run only while a record is live
+  assign timing_o = head_live;
 
   // Answer the remaining records once their beats are in, since after a
   // time-out no response can be matched to them.
@@ -337,12 +340,12 @@ module pbm_write_tracker
     if (aw_fire) begin
       aw_d = aw_q + 1'b1;
       aw_done_d[aw_index] = 1'b1;
-      stamp_d[aw_index] = now_q;
+      stamp_d[aw_index] = now;
     end
     if (wlast_fire) begin
       wlast_d = wlast_q + 1'b1;
       w_done_d[wlast_index] = 1'b1;
-      stamp_d[wlast_index] = now_q;
+      stamp_d[wlast_index] = now;
     end
 
     // Retire the oldest
@@ -464,6 +467,9 @@ module pbm_write_tracker
   // Assertions
   if (WRITE_RECORDS != (1 << WRITE_INDEX_BITS)) begin : g_records_check
     $error("pbm_write_tracker: WRITE_RECORDS must be a power of two");
+  end
+  if (STAMP_BITS > TIME_BASE_BITS) begin : g_time_base_check
+    $error("pbm_write_tracker: the time base is narrower than the response deadline");
   end
 
   `PBM_ASSERT_KNOWN(awvalid_known_a, m_axi_awvalid_o)
