@@ -406,7 +406,7 @@ module pbm_replenish
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       newest_seen_q <= 1'b0;
-      grant_gap_q <= '1;
+      grant_gap_q <= MAX_BLOCK_CELLS;
       cleared_policy_q <= POLICY_ECQF;
     end else begin
       if (clear_i) begin
@@ -418,9 +418,11 @@ module pbm_replenish
         newest_seen_q <= 1'b1;
         newest_slot_q <= request_i.slot;
       end
+      // Saturate at the largest block, which is all the spacing check needs,
+      // so that the count holds while no grant is made.
       if (grant_valid_o) begin
         grant_gap_q <= 1;
-      end else if (grant_gap_q != '1) begin
+      end else if (grant_gap_q < MAX_BLOCK_CELLS) begin
         grant_gap_q <= grant_gap_q + 1;
       end
     end
