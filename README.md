@@ -75,6 +75,9 @@ units in `doc/architecture.rst`.
 
 You need Verilator 5, slang, Verible, Yosys with `read_slang`, Python 3.11
 and cocotb 2.1 (`pip install cocotb==2.1.0 cocotbext-axi cocotbext-apb`).
+`make test` and `make mutants` share compiled objects through ccache
+(`apt-get install ccache`) where it is installed, and `make mutants` runs
+each mutant in a private mount namespace (`unshare`, as root) where it can.
 `make model` needs rumur (`apt-get install rumur`), and `make synth` needs
 the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
 `/opt/orfs/flow`). Run every target from the repository root.
@@ -116,7 +119,7 @@ reordering random within the contract).
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions: every run into mode 0 or 1 passes (order, no miss, fixed delay); the two line-rate runs into mode 2 showed 8 head misses each before the mode-2 changes to the grant path and transfers, and have not been run since; they pass at 30% load | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm² | `make synth`, with `SYNTH_TOP=pbm_tournament` and `SYNTH_TOP=pbm_find_first` |
-| Mutants caught | 30 drawn, at most 2 waived | 8 drawn so far: 6 killed, 2 waived as equivalent | `make mutants` |
+| Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 11 killed by their tests, 2 waived as equivalent, 17 without a killing test yet (see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ## Bounds and delays
@@ -325,10 +328,17 @@ the `known failures` line without failing.
   Q(b-1) + b + L is an argument, not a proof. In mode 1 the measured head
   high water came within 36 cells of it.
 - Use case 3 has no tests yet, and neither does the 200-cycle idle window.
-- Mutants have been drawn for the memory port and the replenisher only (8
-  rows, 2 waived as equivalent by reasoning, not yet by eqy). The other
-  units' shares are drawn when their own top-level tests all pass. There are
-  no coverage or formal targets yet.
+- All 30 mutants are drawn, but 17 have no killing test yet. M23 (tail
+  writer credit event) survives `top_corner_requestable_boundary_mode0`,
+  `top_smoke_mode0_backpressure`, `top_writeback_under_credit`,
+  `top_flush_with_reads_in_flight` and `top_registers_reset_and_map`, and
+  needs a new test. M12, M14 to M22 and M26 to M31 have not been run yet. The
+  waivers of M03 and M04 rest on reasoning, not yet on eqy. The wall time of
+  a complete `make mutants` has not been measured. With every core shared by
+  several builds, one top-level mutant build took about 35 minutes with the
+  precompiled header, and the ccache reuse that removes most of it has been
+  measured on the replenisher testbench only (18 of 18 objects reused, 20 s
+  against 250 s). There are no coverage or formal targets yet.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
