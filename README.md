@@ -331,8 +331,12 @@ the `known failures` line without failing.
 - All 30 mutants are drawn, but 17 have no killing test yet. M23 (tail
   writer credit event) survives `top_corner_requestable_boundary_mode0`,
   `top_smoke_mode0_backpressure`, `top_writeback_under_credit`,
-  `top_flush_with_reads_in_flight` and `top_registers_reset_and_map`, and
-  needs a new test. M12, M14 to M22 and M26 to M31 have not been run yet. The
+  `top_flush_with_reads_in_flight` and `top_registers_reset_and_map`. M12
+  (tail list state of a detached queue) survives
+  `top_corner_requestable_boundary_mode0`, `top_smoke_mode0_backpressure`
+  and the three `top_registers_*` tests, none of which flushes a queue. Both
+  need a test that kills them. M14 to M22 and M26 to M31 have not been run
+  yet. The
   waivers of M03 and M04 rest on reasoning, not yet on eqy. The wall time of
   a complete `make mutants` has not been measured. With every core shared by
   several builds, one top-level mutant build took about 35 minutes with the
