@@ -197,6 +197,11 @@ def main():
         print("mutants: no mutant has a test yet")
         return 1
 
+    # Name every row that has no killing test yet, so none is skipped unseen
+    untested = [row["id"] for row in rows if row["test"] == "-" and not arguments.against]
+    for name in untested:
+        print(f"mutants: {name} has no killing test yet and is not run (README, Known issues)")
+
     # Refuse a killing test that is missing or marked as a known failure
     verdicts = {}
     for row in selected:
@@ -244,7 +249,7 @@ def main():
     waived = {row["id"] for row in selected if (row.get("waiver") or "").strip()}
     survivors = sorted(name for name, result in verdicts.items() if result != "KILLED" and name not in waived)
     print(f"mutants: {killed} killed, {len(verdicts) - killed} not killed, {len(waived)} waived, "
-          f"{time.monotonic() - start:.0f}s")
+          f"{len(untested)} without a test, {time.monotonic() - start:.0f}s")
     for name in survivors:
         print(f"mutants: {name} {verdicts[name]}")
     return 1 if survivors else 0
