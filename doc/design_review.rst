@@ -127,7 +127,8 @@ says so.
      - missed target
      - The window starts at the last m_axis transfer, with no input since and
        the tail below the lazy threshold.
-     - no test yet
+     - ``top_power_mode0``, ``_mode1`` and ``_mode2``: written, no run
+       finished yet
 
 Second review
 -------------
