@@ -118,7 +118,7 @@ reordering random within the contract).
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | no change in the first 496, 454 and 386 window cycles of modes 0, 1 and 2 (runs unfinished, see Known issues) | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions: every run into mode 0 or 1 passes (order, no miss, fixed delay); the two line-rate runs into mode 2 showed 8 head misses each before the mode-2 changes to the grant path and transfers, and have not been run since; they pass at 30% load | `make test` (`top_mode_change_*`) |
-| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm² | `make synth`, with `SYNTH_TOP=pbm_tournament` and `SYNTH_TOP=pbm_find_first` |
+| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm²; the read mux of a 4,096 x 1,040 `pbm_ram_1r1w` (544 macros) +1,232 ps to its output | `make synth`, with `SYNTH_TOP=pbm_tournament`, `SYNTH_TOP=pbm_find_first` and `SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 11 killed by their tests, 2 waived as equivalent, 17 without a killing test yet (see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
@@ -370,7 +370,10 @@ the `known failures` line without failing.
 - `make synth` has not yet finished for the full design, nor for
   `pbm_replenish` on its own, where ABC mapped the leader lists for over 45
   minutes on a loaded machine. The setup slack, cell count and area of the
-  design are therefore not measured, and neither are the RAM read muxes of
-  the 4,096-cell tiles or the landing and egress paths. Only the tournament
-  and the round-robin find-first have been timed, each on its own (see
-  Measured results).
+  design are therefore not measured, and neither are the landing and egress
+  paths. Only the tournament, the round-robin find-first and the 4,096-cell
+  RAM wrapper have been timed, each on its own (see Measured results). In
+  the RAM wrapper every address bit drives 544 macro pins from one port with
+  no buffer tree before placement, and misses by 7,003 ps. Layout must
+  buffer these nets, or the wrapper must register a copy of the address for
+  each bank.
