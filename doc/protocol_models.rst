@@ -425,7 +425,10 @@ read is held. The memory model holds the read for the full 128 cycles,
 takes each write when its W beats arrive and returns read data as stored
 when each R beat is sent. The first b
 cells of queue 3 must leave with their own data and tags and status OK, and
-no AW may name a block whose read has not completed. The testbench memory
+no AW may name a block whose read has not completed. This is
+``top_page_reused_while_read_pending``, built with that define. With seed
+``tansy`` the read of queue 3's block in page 0 is held 128 cycles, and the
+five writes issued meanwhile take pages 1 and 4 to 7. The testbench memory
 checks the last rule in every top-level run.
 
 Retained copies freed during a claimed transfer (DR-3 before its fix)

@@ -4,7 +4,7 @@ import cocotb
 
 from pbm_env import REG_HIGH_WATERMARK, REG_LAZY_THRESHOLD, PbmEnv, TestFailure, seed_name
 from pbm_memory import WRITE_RESPONSE_MAX, ShimConfig
-from pbm_model import MODES
+from pbm_model import MODES, PAGE_BYTES
 from pbm_traffic import Directed, Subset
 
 QUEUE = 5
@@ -90,9 +90,12 @@ async def page_reused_while_read_pending(dut):
     for queue in range(20, 24):
         cycle = traffic.add_cells(cycle, queue, BLOCK)
     await wait_until(env, cycle + 400)
-    reads = [ar for ar, owner, _ in env.shim.read_events if owner == 3 and ar >= request]
-    writes = [(aw, owner) for aw, _, owner, _ in env.shim.write_events if aw >= request]
-    env.log.info(f"[{env.seed}] queue 3 read at {reads}; writes after the request {writes}")
+    reads = [(ar, address // PAGE_BYTES) for ar, owner, address in env.shim.read_events
+             if owner == 3 and ar >= request]
+    writes = [(aw, owner, address // PAGE_BYTES) for aw, _, owner, address in env.shim.write_events
+              if aw >= request]
+    env.log.info(f"[{env.seed}] queue 3 read (cycle, page) {reads}; writes after the request "
+                 f"(cycle, queue, page) {writes}")
     if not reads:
         raise TestFailure(f"[{env.seed}] the block of queue 3 was not read from DRAM")
     traffic.draining = True
