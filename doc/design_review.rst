@@ -127,8 +127,7 @@ says so.
      - missed target
      - The window starts at the last m_axis transfer, with no input since and
        the tail below the lazy threshold.
-     - ``top_power_mode0``, ``_mode1`` and ``_mode2``: written, no run
-       finished yet
+     - ``top_power_mode0``, ``_mode1`` and ``_mode2``: passing
 
 Second review
 -------------

@@ -114,8 +114,8 @@ reordering random within the contract).
 | `HEAD_HIGH_WATER`, mode 2 | at most 2,888 (derived below) | 1,153 in use case 1, 2,786 in use case 2, 2,815 under output backpressure | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`) |
 | Request-to-cell delay, mode 2, deep backlogs and 128-cycle reads (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs (8,400 and 8,093 reads); the fill-then-drain run has 6 head misses (see Known issues) | `make test` (`top_uc2_mode2_*`) |
 | Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.246 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
-| AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts in the first 20,000 cycles of each mode (final counter reads not yet finished) | `make test` (`top_power_*`) |
-| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | no change in the first 496, 454 and 386 window cycles of modes 0, 1 and 2 (runs unfinished, see Known issues) | `make test` (`top_power_*`) |
+| AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
+| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 96,462 design signals changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions: every run into mode 0 or 1 passes (order, no miss, fixed delay); the two line-rate runs into mode 2 showed 8 head misses each before the mode-2 changes to the grant path and transfers, and have not been run since; they pass at 30% load | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm²; the read mux of a 4,096 x 1,040 `pbm_ram_1r1w` (544 macros) +1,232 ps to its output | `make synth`, with `SYNTH_TOP=pbm_tournament`, `SYNTH_TOP=pbm_find_first` and `SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"` |
@@ -253,8 +253,9 @@ at the end of the run. A queue with fewer than b unwritten cells is not
 ready for writeback, and a queue with nothing in DRAM is not read, so the
 design expects no burst at all. The tests `top_power_mode0` to `_mode2`
 offer 30% arrivals over queues 0 to 63 for 20,000 cycles, with fewer than b
-cells of each queue not yet requested, and then check the quiet window. By
-cycle 20,000 of each run (about 6,000 cells) no AR or AW had been issued.
+cells of each queue not yet requested, and then check the quiet window. No
+AR or AW was issued in any mode. The quiet check watches every design
+signal through VPI callbacks, which makes each run take about 20 minutes.
 
 ## Known issues
 
@@ -329,16 +330,6 @@ the `known failures` line without failing.
   scheduler decision to the landing that egress sees, and the head bound
   Q(b-1) + b + L is an argument, not a proof. In mode 1 the measured head
   high water came within 36 cells of it.
-- The use case 3 tests (`top_power_mode0`, `_mode1`, `_mode2`) watch about
-  96,000 design signals through VPI callbacks in the quiet window, which
-  slows the simulator to about one cycle per second on a loaded machine. No
-  run of them has finished yet. Before the memory port time base and the
-  saturating grant spacing counter, the same check found three signals
-  changing from the first cycle of the window in modes 0 and 2 (the two
-  tracker cycle stamps and the replenisher's grant spacing counter, besides
-  the clock ports, which the test now leaves out). After the change, runs
-  still in progress showed no change in the first 496, 454 and 386 cycles
-  of the window in modes 0, 1 and 2.
 - All 30 mutants are drawn, but 17 have no killing test yet. M23 (tail
   writer credit event) survives `top_corner_requestable_boundary_mode0`,
   `top_smoke_mode0_backpressure`, `top_writeback_under_credit`,
