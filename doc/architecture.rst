@@ -54,16 +54,19 @@ build replaces ``pbm_ram_1r1w`` with a version tiled from
        tail lists, the tail slot free list, and the per-queue committed and
        departed counts behind ``QUEUE_OCCUPANCY``.
    * - ``pbm_tail_writer``
-     - ``pbm_tail_queue_state``, two ``pbm_find_first``, ``pbm_write_table``,
+     - ``pbm_tail_queue_state``, ``pbm_tail_picks`` (two ``pbm_find_first``),
+       ``pbm_tail_decision``, ``pbm_tail_page_requests``, ``pbm_write_table``,
        ``pbm_tail_reader``, ``pbm_write_buffer``, ``pbm_append_buffer``
      - Per-queue tail counts and credit, the writeback and transfer picks,
-       the grant decisions, the DRAM write records, the tail reads, and the
-       ordered stream of head appends. ``pbm_tail_writer_checker`` is a
-       simulation-only order and ownership checker.
+       the grant decisions, the page requests, the DRAM write records, the
+       tail reads, and the ordered stream of head appends.
+       ``pbm_tail_writer_checker`` is a simulation-only order and ownership
+       checker.
    * - ``pbm_page_alloc``
-     - ``pbm_flush_seq``
-     - Per-queue page chains, the page free list in the page link RAM, and
-       the flush sequencer.
+     - ``pbm_page_release``, ``pbm_flush_seq``
+     - Per-queue page chains, the page free list in the page link RAM, the
+       release queue and the flush sequencer. ``pbm_page_alloc_checker`` is a
+       simulation-only page ownership checker.
    * - ``pbm_lookahead``
      -
      - Request intake and classification, the requestable and pending counts,

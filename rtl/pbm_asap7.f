@@ -17,6 +17,8 @@ rtl/pbm_lookahead.sv
 rtl/pbm_mem_port.sv
 rtl/pbm_occupancy_counter.sv
 rtl/pbm_page_alloc.sv
+rtl/pbm_page_alloc_checker.sv
+rtl/pbm_page_release.sv
 rtl/pbm_read_address.sv
 rtl/pbm_read_landing.sv
 rtl/pbm_read_retire.sv
@@ -24,7 +26,10 @@ rtl/pbm_read_tracker.sv
 rtl/pbm_regs.sv
 rtl/pbm_replenish.sv
 rtl/pbm_tail_lists.sv
+rtl/pbm_tail_picks.sv
 rtl/pbm_tail_queue_state.sv
+rtl/pbm_tail_decision.sv
+rtl/pbm_tail_page_requests.sv
 rtl/pbm_tail_reader.sv
 rtl/pbm_tail_slots.sv
 rtl/pbm_tail_writer.sv

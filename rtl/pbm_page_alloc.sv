@@ -47,10 +47,6 @@ module pbm_page_alloc
   localparam int unsigned RELEASE_ENTRIES = 128;
   localparam int unsigned RELEASE_COUNT_BITS = $clog2(RELEASE_ENTRIES + 1);
 
-  // Tags are compared as signed differences, so no more than half the
-  // sequence space may be outstanding.
-  localparam read_seq_t READ_WINDOW = read_seq_t'(1) << (READ_SEQ_BITS - 1);
-
   typedef logic [PAGE_BLOCK_BITS:0] block_count_t;
 
   typedef struct packed {
@@ -68,11 +64,6 @@ module pbm_page_alloc
     block_count_t tail_block;
     page_count_t  pages;
   } chain_t;
-
-  typedef struct packed {
-    page_t     page;
-    read_seq_t tag;
-  } release_entry_t;
 
   typedef struct packed {
     logic      valid;
@@ -100,114 +91,107 @@ module pbm_page_alloc
   } splice_step_e;
 
   // Request pipeline
-  logic                                     accept;
-  lookup_stage_t                            lookup_q;
-  update_stage_t                            update_q;
-  logic                                     init_valid_q;
-  queue_t                                   init_queue_q;
-  page_t                                    init_page_q;
-  logic                                     rsp_valid_q;
-  queue_t                                   rsp_queue_q;
-  page_rsp_t                                rsp_q;
+  logic                                    accept;
+  lookup_stage_t                           lookup_q;
+  update_stage_t                           update_q;
+  logic                                    init_valid_q;
+  queue_t                                  init_queue_q;
+  page_t                                   init_page_q;
+  logic                                    rsp_valid_q;
+  queue_t                                  rsp_queue_q;
+  page_rsp_t                               rsp_q;
 
   // Chain state
-  logic           [         MAX_QUEUES-1:0] live_d;
-  logic           [         MAX_QUEUES-1:0] live_q;
-  chain_t                                   state_ram;
-  logic                                     state_read;
-  queue_t                                   state_read_queue;
-  logic                                     state_write;
-  logic                                     state_last_valid_q;
-  queue_t                                   state_last_queue_q;
-  chain_t                                   state_last_q;
+  logic          [         MAX_QUEUES-1:0] live_d;
+  logic          [         MAX_QUEUES-1:0] live_q;
+  chain_t                                  state_ram;
+  logic                                    state_read;
+  queue_t                                  state_read_queue;
+  logic                                    state_write;
+  logic                                    state_last_valid_q;
+  queue_t                                  state_last_queue_q;
+  chain_t                                  state_last_q;
 
   // Lookup stage
-  chain_t                                   chain;
-  logic                                     chain_live;
-  logic                                     need_page;
-  logic                                     below_limit;
-  logic                                     page_source;
-  logic                                     allocate;
-  page_t                                    new_page;
-  logic                                     lookup_link_read;
-  page_t                                    lookup_link_page;
-  page_count_t                              page_limit;
+  chain_t                                  chain;
+  logic                                    chain_live;
+  logic                                    need_page;
+  logic                                    below_limit;
+  logic                                    page_source;
+  logic                                    allocate;
+  page_t                                   new_page;
+  logic                                    lookup_link_read;
+  page_t                                   lookup_link_page;
+  page_count_t                             page_limit;
 
   // Update stage
-  page_link_t                               link_word;
-  block_count_t                             next_block;
-  logic                                     drained;
-  logic                                     page_done;
-  logic                                     take_block;
-  logic                                     release_page;
-  logic                                     append_ok;
-  logic                                     append_link;
-  chain_t                                   chain_next;
-  page_block_t                              poison_block;
+  page_link_t                              link_word;
+  block_count_t                            next_block;
+  logic                                    drained;
+  logic                                    page_done;
+  logic                                    take_block;
+  logic                                    release_page;
+  logic                                    append_ok;
+  logic                                    append_link;
+  chain_t                                  chain_next;
+  page_block_t                             poison_block;
 
   // Link RAM ports
-  logic                                     link_read;
-  page_t                                    link_read_page;
-  page_link_t                               link_ram;
-  logic                                     link_write;
-  page_t                                    link_write_page;
-  page_link_t                               link_write_data;
-  logic                                     link_hit_q;
-  page_link_t                               link_hit_word_q;
+  logic                                    link_read;
+  page_t                                   link_read_page;
+  page_link_t                              link_ram;
+  logic                                    link_write;
+  page_t                                   link_write_page;
+  page_link_t                              link_write_data;
+  logic                                    link_hit_q;
+  page_link_t                              link_hit_word_q;
 
   // Free pages
-  page_count_t                              never_used_d;
-  page_count_t                              never_used_q;
-  logic                                     fresh;
-  page_t                                    free_head_d;
-  page_t                                    free_head_q;
-  page_count_t                              list_count_d;
-  page_count_t                              list_count_q;
-  page_count_t                              in_use_d;
-  page_count_t                              in_use_q;
-  logic                                     refill;
-  logic                                     refill_pending_q;
-  logic                                     prefetch_push;
-  page_t                                    prefetch_push_page;
-  logic                                     prefetch_ready;
-  logic                                     prefetch_valid;
-  page_t                                    prefetch_page;
-  logic           [PREFETCH_COUNT_BITS-1:0] prefetch_count;
-  logic                                     exhausted_q;
-  page_count_t                              free_pages_q;
-  page_count_t                              pages_taken;
+  page_count_t                             never_used_d;
+  page_count_t                             never_used_q;
+  logic                                    fresh;
+  page_t                                   free_head_d;
+  page_t                                   free_head_q;
+  page_count_t                             list_count_d;
+  page_count_t                             list_count_q;
+  page_count_t                             in_use_d;
+  page_count_t                             in_use_q;
+  logic                                    refill;
+  logic                                    refill_pending_q;
+  logic                                    prefetch_push;
+  page_t                                   prefetch_push_page;
+  logic                                    prefetch_ready;
+  logic                                    prefetch_valid;
+  page_t                                   prefetch_page;
+  logic          [PREFETCH_COUNT_BITS-1:0] prefetch_count;
+  logic                                    exhausted_q;
+  page_count_t                             free_pages_q;
+  page_count_t                             pages_taken;
 
   // Release queue
-  logic                                     read_consume;
-  read_seq_t                                read_issued_d;
-  read_seq_t                                read_issued_q;
-  read_seq_t                                read_offset_q;
-  read_seq_t                                read_done;
-  read_seq_t                                reads_open;
-  logic                                     read_path_quiet;
-  logic                                     read_path_quiet_q;
-  logic                                     release_room;
-  release_entry_t                           release_push;
-  logic                                     release_valid;
-  release_entry_t                           release_head;
-  read_seq_t                                release_wait;
-  logic                                     release_reached;
-  logic                                     release_ready;
-  logic           [ RELEASE_COUNT_BITS-1:0] release_count;
-  logic                                     link_write_busy;
-  logic                                     recycle_ok;
-  logic                                     recycle;
-  logic                                     recycle_to_prefetch;
-  logic                                     recycle_to_list;
+  logic                                    read_consume;
+  read_seq_t                               read_issued_d;
+  logic                                    read_window_full;
+  logic                                    read_path_idle;
+  logic                                    release_room;
+  logic                                    release_valid;
+  page_t                                   release_head_page;
+  logic                                    release_reached;
+  logic          [ RELEASE_COUNT_BITS-1:0] release_count;
+  logic                                    link_write_busy;
+  logic                                    recycle_ok;
+  logic                                    recycle;
+  logic                                    recycle_to_prefetch;
+  logic                                    recycle_to_list;
 
   // Flush
-  splice_step_e                             splice_d;
-  splice_step_e                             splice_q;
-  logic                                     splice_start;
-  logic                                     splice_done;
-  logic                                     splice_write;
-  logic                                     flush_idle;
-  logic                                     queue_busy;
+  splice_step_e                            splice_d;
+  splice_step_e                            splice_q;
+  logic                                    splice_start;
+  logic                                    splice_done;
+  logic                                    splice_write;
+  logic                                    flush_idle;
+  logic                                    queue_busy;
 
   // Accept a request
   // Requests are taken at most every other cycle, which leaves each one two
@@ -215,10 +199,9 @@ module pbm_page_alloc
   // A request also waits for room in the release queue, counting the one
   // that the request in the update stage may take, and for the read window.
   assign page_req_ready_o = !lookup_q.valid && (splice_q == SPLICE_IDLE) && !splice_start
-      && release_room && !reads_open[READ_SEQ_BITS-1];
+      && release_room && !read_window_full;
   assign accept = page_req_valid_i && page_req_ready_o;
   assign read_consume = accept && (page_req_i.op == PAGE_OP_CONSUME);
-  assign read_issued_d = read_issued_q + read_seq_t'(read_consume);
 
   assign state_read = accept || (splice_q == SPLICE_READ);
   assign state_read_queue = accept ? page_req_i.queue : flush_o.queue;
@@ -377,49 +360,37 @@ module pbm_page_alloc
       .read_data_o (state_ram)
   );
 
-  // Count read consumes
-  // Every CONSUME is followed by exactly one DRAM read, issued in request
-  // order, so the memory port's count of retired reads tells which of them
-  // are done. A CLAIM reads nothing and is not counted.
-  // A claim sent as CONSUME counts a read that never comes. Once the read
-  // path has been idle for two cycles, every count not yet retired is such a
-  // claim and is added to the offset. Two cycles cover units whose idle flag
-  // is registered as well as those whose flag is not.
-  assign read_path_quiet = unit_idle_i.tail_writer && unit_idle_i.head_egress
+  // Hold released pages until their reads retire
+  assign read_path_idle = unit_idle_i.tail_writer && unit_idle_i.head_egress
       && unit_idle_i.mem_port && !lookup_q.valid && !update_q.valid && !rsp_valid_q;
-  assign read_done = read_retired_i + read_offset_q;
-  assign reads_open = read_issued_q - read_done;
-  assign release_wait = read_done - release_head.tag;
 
-  // Queue released pages
-  // A page leaves its chain at the CONSUME or CLAIM that empties it, before
-  // the reads of its blocks are done. It waits, tagged with the read count
-  // after that request, until the memory port has retired as many reads.
-  assign release_room = 32'(release_count) + 32'(update_q.valid && take_block) < RELEASE_ENTRIES;
-  assign release_push.page = update_q.chain.head_page;
-  assign release_push.tag = update_q.reads;
-
-  pbm_fifo #(
-      .T    (release_entry_t),
-      .DEPTH(RELEASE_ENTRIES)
+  pbm_page_release #(
+      .ENTRIES(RELEASE_ENTRIES)
   ) u_release (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .push_valid_i(release_page && !clear_i),
-      .push_ready_o(release_ready),
-      .push_data_i (release_push),
-      .pop_valid_o (release_valid),
-      .pop_ready_i (recycle),
-      .pop_data_o  (release_head),
-      .count_o     (release_count)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .consume_i       (read_consume),
+      .reads_issued_o  (read_issued_d),
+      .window_full_o   (read_window_full),
+      .read_retired_i  (read_retired_i),
+      .read_path_idle_i(read_path_idle),
+      .pending_i       (update_q.valid && take_block),
+      .room_o          (release_room),
+      .push_i          (release_page),
+      .push_page_i     (update_q.chain.head_page),
+      .push_tag_i      (update_q.reads),
+      .head_valid_o    (release_valid),
+      .head_page_o     (release_head_page),
+      .head_reached_o  (release_reached),
+      .pop_i           (recycle),
+      .count_o         (release_count)
   );
 
   // Return waiting pages to the free list
   // A page whose reads are done goes to the prefetch while it has room, and
   // otherwise onto the list in a cycle with the link RAM write port free.
   // Neither touches the list head that a refill or the splice is using.
-  assign release_reached = !release_wait[READ_SEQ_BITS-1];
   assign link_write_busy = (update_q.valid && (update_q.req.op == PAGE_OP_APPEND) && append_link)
       || (update_q.valid && (update_q.req.op == PAGE_OP_POISON)) || init_valid_q;
   assign recycle_ok = release_valid && release_reached && (splice_q != SPLICE_READ)
@@ -436,7 +407,7 @@ module pbm_page_alloc
   assign refill = (list_count_q != '0) && prefetch_ready && !lookup_link_read && !recycle
       && !refill_pending_q && (splice_q != SPLICE_READ) && (splice_q != SPLICE_WRITE) && !clear_i;
   assign prefetch_push = (refill || recycle_to_prefetch) && !clear_i;
-  assign prefetch_push_page = recycle_to_prefetch ? release_head.page : free_head_q;
+  assign prefetch_push_page = recycle_to_prefetch ? release_head_page : free_head_q;
 
   pbm_fifo #(
       .T    (page_t),
@@ -489,7 +460,7 @@ module pbm_page_alloc
       link_write_data = '{next: free_head_q, poisoned: 1'b0, first_bad: '0};
     end else if (recycle_to_list) begin
       link_write = 1'b1;
-      link_write_page = release_head.page;
+      link_write_page = release_head_page;
       link_write_data = '{next: free_head_q, poisoned: 1'b0, first_bad: '0};
     end
   end
@@ -523,7 +494,7 @@ module pbm_page_alloc
       in_use_d = in_use_d - 1'b1;
     end
     if (recycle_to_list) begin
-      free_head_d  = release_head.page;
+      free_head_d  = release_head_page;
       list_count_d = list_count_d + 1'b1;
     end
     if (refill) begin
@@ -628,9 +599,6 @@ module pbm_page_alloc
       splice_q           <= SPLICE_IDLE;
       exhausted_q        <= 1'b0;
       free_pages_q       <= ALL_PAGES;
-      read_issued_q      <= '0;
-      read_offset_q      <= '0;
-      read_path_quiet_q  <= 1'b0;
     end else begin
       // Advance the request pipeline
       lookup_q.valid <= accept && !clear_i;
@@ -668,19 +636,14 @@ module pbm_page_alloc
         link_hit_word_q <= link_write_data;
       end
 
-      never_used_q      <= never_used_d;
-      free_head_q       <= free_head_d;
-      list_count_q      <= list_count_d;
-      in_use_q          <= in_use_d;
-      refill_pending_q  <= refill;
-      splice_q          <= splice_d;
-      read_issued_q     <= read_issued_d;
-      read_path_quiet_q <= read_path_quiet;
-      if (read_path_quiet && read_path_quiet_q) begin
-        read_offset_q <= read_issued_q - read_retired_i;
-      end
-      exhausted_q  <= pages_taken >= page_limit;
-      free_pages_q <= ALL_PAGES - pages_taken;
+      never_used_q     <= never_used_d;
+      free_head_q      <= free_head_d;
+      list_count_q     <= list_count_d;
+      in_use_q         <= in_use_d;
+      refill_pending_q <= refill;
+      splice_q         <= splice_d;
+      exhausted_q      <= pages_taken >= page_limit;
+      free_pages_q     <= ALL_PAGES - pages_taken;
     end
   end
 
@@ -694,11 +657,9 @@ module pbm_page_alloc
   // Unused configuration and idle flags
   pbm_cfg_t unused_cfg;
   unit_flags_t unused_idle;
-  logic unused_release_ready;
 
-  assign unused_cfg = cfg_i;
+  assign unused_cfg  = cfg_i;
   assign unused_idle = unit_idle_i;
-  assign unused_release_ready = release_ready;
 
   // Assertions
   `PBM_ASSERT_KNOWN(req_valid_known_a, page_req_valid_i)
@@ -726,129 +687,35 @@ module pbm_page_alloc
     limit_reached_q <= pages_taken >= page_limit;
   end
 
-  // Track which queue owns each page
-  int page_owner_q[NUM_PAGES];
-  int queue_pages_q[MAX_QUEUES];
-  logic alloc_owned;
-  logic release_foreign;
-  logic consume_foreign;
-  logic append_foreign;
-  logic poison_free;
-  logic splice_miscount;
+  // Page ownership
+  pbm_page_alloc_checker u_checker (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .alloc_valid_i     (allocate),
+      .alloc_page_i      (new_page),
+      .alloc_queue_i     (lookup_q.req.queue),
+      .update_queue_i    (update_q.req.queue),
+      .update_head_page_i(update_q.chain.head_page),
+      .update_tail_page_i(update_q.chain.tail_page),
+      .release_valid_i   (release_page),
+      .consume_valid_i   (update_consume && update_q.live),
+      .append_valid_i    (update_append && !update_q.need_page),
+      .poison_valid_i    (update_poison),
+      .poison_page_i     (update_q.req.page),
+      .splice_valid_i    (splice_write),
+      .splice_queue_i    (flush_o.queue),
+      .splice_live_i     (live_q[flush_o.queue]),
+      .splice_pages_i    (state_ram.pages),
+      .splice_head_page_i(state_ram.head_page),
+      .splice_tail_page_i(state_ram.tail_page),
+      .recycle_valid_i   (recycle),
+      .recycle_page_i    (release_head_page)
+  );
 
-  // Track which pages wait in the release queue
-  logic page_waiting_q[NUM_PAGES];
-  logic release_twice;
-  logic recycle_idle;
-  logic alloc_waiting;
-  logic splice_waiting;
-  logic splice_chain_waiting_q;
-  read_seq_t release_step;
-
-  assign alloc_owned = allocate && (page_owner_q[new_page] >= 0);
-  assign release_foreign = release_page
-      && (page_owner_q[update_q.chain.head_page] != 32'(update_q.req.queue));
-  assign consume_foreign = update_consume && update_q.live
-      && (page_owner_q[update_q.chain.head_page] != 32'(update_q.req.queue));
-  assign append_foreign = update_append && !update_q.need_page
-      && (page_owner_q[update_q.chain.tail_page] != 32'(update_q.req.queue));
-  assign poison_free = update_poison && (page_owner_q[update_q.req.page] < 0);
-  assign splice_miscount = splice_write
-      && (queue_pages_q[flush_o.queue] != (live_q[flush_o.queue] ? 32'(state_ram.pages) : 0));
-  assign release_step = update_q.reads - release_head.tag;
-  assign release_twice = release_page && !clear_i && page_waiting_q[update_q.chain.head_page];
-  assign recycle_idle = recycle && !page_waiting_q[release_head.page];
-  assign alloc_waiting = allocate && page_waiting_q[new_page];
-  assign splice_waiting = splice_write && live_q[flush_o.queue]
-      && (page_waiting_q[state_ram.head_page] || page_waiting_q[state_ram.tail_page]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int page = 0; page < NUM_PAGES; page++) begin
-        page_waiting_q[page] <= 1'b0;
-      end
-      splice_chain_waiting_q <= 1'b0;
-    end else if (clear_i) begin
-      for (int page = 0; page < NUM_PAGES; page++) begin
-        page_waiting_q[page] <= 1'b0;
-      end
-      splice_chain_waiting_q <= 1'b0;
-    end else begin
-      if (release_page) begin
-        page_waiting_q[update_q.chain.head_page] <= 1'b1;
-      end
-      if (recycle) begin
-        page_waiting_q[release_head.page] <= 1'b0;
-      end
-
-      // Check every page the splice frees against the queue
-      splice_chain_waiting_q <= 1'b0;
-      if (splice_write) begin
-        for (int page = 0; page < NUM_PAGES; page++) begin
-          if ((page_owner_q[page] == 32'(flush_o.queue)) && page_waiting_q[page]) begin
-            splice_chain_waiting_q <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int page = 0; page < NUM_PAGES; page++) begin
-        page_owner_q[page] <= -1;
-      end
-      for (int queue = 0; queue < MAX_QUEUES; queue++) begin
-        queue_pages_q[queue] <= 0;
-      end
-    end else if (clear_i) begin
-      for (int page = 0; page < NUM_PAGES; page++) begin
-        page_owner_q[page] <= -1;
-      end
-      for (int queue = 0; queue < MAX_QUEUES; queue++) begin
-        queue_pages_q[queue] <= 0;
-      end
-    end else begin
-      if (allocate) begin
-        page_owner_q[new_page] <= 32'(lookup_q.req.queue);
-        queue_pages_q[lookup_q.req.queue] <= queue_pages_q[lookup_q.req.queue] + 1;
-      end
-      if (release_page) begin
-        page_owner_q[update_q.chain.head_page] <= -1;
-        queue_pages_q[update_q.req.queue] <= queue_pages_q[update_q.req.queue] - 1;
-      end
-      if (splice_write) begin
-        queue_pages_q[flush_o.queue] <= 0;
-        for (int page = 0; page < NUM_PAGES; page++) begin
-          if (page_owner_q[page] == 32'(flush_o.queue)) begin
-            page_owner_q[page] <= -1;
-          end
-        end
-      end
-    end
-  end
-
-  `PBM_ASSERT_NEVER(alloc_owned_a, alloc_owned)
-  `PBM_ASSERT_NEVER(release_foreign_a, release_foreign)
-  `PBM_ASSERT_NEVER(consume_foreign_a, consume_foreign)
-  `PBM_ASSERT_NEVER(append_foreign_a, append_foreign)
-  `PBM_ASSERT_NEVER(poison_free_a, poison_free)
-  `PBM_ASSERT_NEVER(splice_count_a, splice_miscount)
-  `PBM_ASSERT_NEVER(release_twice_a, release_twice)
-  `PBM_ASSERT_NEVER(recycle_idle_a, recycle_idle)
-  `PBM_ASSERT_NEVER(alloc_waiting_a, alloc_waiting)
-  `PBM_ASSERT_NEVER(splice_waiting_a, splice_waiting)
-  `PBM_ASSERT_NEVER(splice_chain_waiting_a, splice_chain_waiting_q)
-
-  `PBM_ASSERT_NEVER(release_overflow_a, release_page && !clear_i && !release_ready)
-  `PBM_ASSERT_NEVER(release_tags_ordered_a,
-                    release_page && release_valid && !clear_i && release_step[READ_SEQ_BITS-1])
-  `PBM_ASSERT(reads_window_a, 32'(reads_open) <= 32'(READ_WINDOW))
-  `PBM_ASSERT_NEVER(recycle_early_a, recycle && !release_reached)
   `PBM_ASSERT_NEVER(recycle_link_clash_a,
                     recycle_to_list && (update_writes_link || init_valid_q || splice_write))
   `PBM_ASSERT_NEVER(recycle_refill_clash_a, recycle && refill)
-  `PBM_ASSERT_KNOWN(read_retired_known_a, read_retired_i)
 
   `PBM_ASSERT_NEVER(consume_empty_a, update_consume && !update_q.live)
   `PBM_ASSERT_NEVER(append_refused_a,

@@ -72,63 +72,13 @@ module pbm_tail_writer
   // cells moved ahead of grants in low-latency mode.
   localparam int unsigned CREDIT_BITS = SLOT_COUNT_BITS + 1;
   localparam int unsigned UNACKED_BITS = 6;
-  localparam int unsigned ACKED_BITS = PAGE_BITS + PAGE_BLOCK_BITS + 1;
-  localparam int unsigned FIND_GROUP = (MAX_QUEUES >= 64) ? 32 : MAX_QUEUES / 2;
 
   localparam int unsigned RING_BITS = $clog2(RING_ENTRIES);
-  localparam int unsigned GRANT_BITS = $clog2(GRANT_ENTRIES);
-  localparam int unsigned DECISION_BITS = $clog2(DECISION_ENTRIES);
-  localparam int unsigned BACKOFF_BITS = $clog2(BACKOFF_CYCLES + 1);
-  localparam int unsigned AHEAD_BITS = $clog2(WRITE_AHEAD + 1);
 
   typedef logic [WRITE_INDEX_BITS-1:0] record_t;
   typedef logic [RING_BITS-1:0] ring_index_t;
   typedef logic [RING_BITS:0] ring_count_t;
   typedef logic [CREDIT_BITS-1:0] credit_t;
-  typedef logic [ACKED_BITS-1:0] acked_t;
-  typedef logic [GRANT_BITS-1:0] grant_index_t;
-  typedef logic [GRANT_BITS:0] grant_count_t;
-  typedef logic [DECISION_BITS-1:0] decision_index_t;
-  typedef logic [DECISION_BITS:0] decision_count_t;
-  typedef logic [BACKOFF_BITS-1:0] backoff_t;
-  typedef logic [AHEAD_BITS-1:0] ahead_t;
-
-  typedef enum logic [1:0] {
-    TAG_NONE,
-    TAG_APPEND,
-    TAG_BLOCK,
-    TAG_CLAIM
-  } page_tag_e;
-
-  // A page request and what its response is for
-  typedef struct packed {
-    page_req_t   request;
-    page_tag_e   tag;
-    record_t     record;
-    ring_index_t index;
-  } page_entry_t;
-
-  typedef struct packed {
-    page_tag_e   tag;
-    queue_t      queue;
-    record_t     record;
-    ring_index_t index;
-  } page_tag_t;
-
-  typedef enum logic {
-    OP_GRANT,
-    OP_RETIRE
-  } op_kind_e;
-
-  // An operation of the block-rate decision pipeline
-  typedef struct packed {
-    op_kind_e    kind;
-    queue_t      queue;
-    record_t     record;
-    page_t       page;
-    page_block_t block;
-    logic        error;
-  } op_t;
 
   // Configuration
   block_cells_t block_cells;
@@ -148,87 +98,39 @@ module pbm_tail_writer
   logic decision_read_acked;
   logic decision_read_unacked;
 
-  // Writeback picks
-  logic writeback_pick_valid;
+  // Picks
   queue_t writeback_pick_queue;
-  logic pick1_valid_q;
-  queue_t pick1_queue_q;
-  logic pick1_full_q;
-  logic pick1_credit_q;
-  logic pick_conflict;
-  logic pick_flushing;
-  logic pick_room;
-  logic pick_go;
-  backoff_t backoff_q;
-  ahead_t ahead_q;
-  logic write_start;
-
-  // Transfer picks
-  logic transfer_pick_valid;
   queue_t transfer_pick_queue;
-  credit_t transfer_cells;
-  logic transfer_uses_credit;
-  logic transfer1_valid_q;
-  queue_t transfer1_queue_q;
-  ring_count_t transfer1_cells_q;
-  logic transfer1_credit_q;
-  ring_count_t ring_available;
-  ring_count_t transfer_count;
-  logic transfer_conflict;
-  logic transfer_flushing;
-  logic grant_deciding;
+  logic pick_go;
+  queue_t pick_queue;
+  logic write_start;
   logic transfer_go;
+  queue_t transfer_queue;
+  ring_count_t transfer_count;
+  logic transfer_credit;
+  ring_count_t ring_available;
+  logic pick_match;
+  logic pick_idle;
 
-  // Same-queue events of the last cycle
-  logic last_pick_valid_q;
-  queue_t last_pick_queue_q;
-  logic last_transfer_valid_q;
-  queue_t last_transfer_queue_q;
-  logic last_credit_valid_q;
-  queue_t last_credit_queue_q;
-
-  // Grant queue
-  queue_t grant_queue_q[GRANT_ENTRIES];
-  logic [GRANT_ENTRIES-1:0] grant_live_q;
-  grant_index_t grant_write_q;
-  grant_index_t grant_read_q;
-  grant_count_t grant_count_q;
-  logic grant_push;
-  logic grant_pop;
-
-  // Decision pipeline
-  op_t select_op;
-  logic select_valid;
+  // Decisions
   queue_t claim_query_queue;
-  logic replay_valid_q;
-  op_t replay_q;
-  logic decide_valid_q;
-  op_t decide_q;
-  logic decide_found_q;
-  record_t decide_candidate_q;
-  acked_t acked_read_data;
-  acked_t acked_raw;
-  acked_t acked_count;
-  acked_t acked_write_data;
-  logic acked_write;
-  logic forward_valid_q;
-  queue_t forward_queue_q;
-  acked_t forward_count_q;
-  logic is_grant;
-  logic is_retire;
-  logic discard;
-  logic take_block;
-  logic take_claim;
-  logic take_credit;
-  logic block_ok;
-  logic claim_ok;
+  logic decide_valid;
+  queue_t decide_queue;
+  record_t decide_record;
+  page_t decide_page;
+  page_block_t decide_block;
+  record_t decide_candidate;
+  logic grant_deciding;
   logic done_block;
   logic done_claim;
   logic done_retire;
   logic abort_retire;
-  logic complete;
-  logic replay;
+  logic take_credit;
+  logic poison;
   logic decision_event;
+  logic acked_clear;
+  logic decision_match;
+  logic decision_idle;
 
   // Write table
   logic table_alloc_ready;
@@ -247,7 +149,6 @@ module pbm_tail_writer
   page_t retire_page;
   page_block_t retire_block;
   logic retire_error;
-  logic retire_room;
   logic release_valid;
   record_t release_index;
   logic release_done;
@@ -298,49 +199,24 @@ module pbm_tail_writer
   logic append_empty;
 
   // Page requests
-  page_entry_t pick_entry;
-  page_entry_t decision_entry;
-  logic append_fifo_ready;
-  logic append_fifo_valid;
-  page_entry_t append_fifo_head;
-  page_entry_t decision_q[DECISION_ENTRIES];
-  logic [DECISION_ENTRIES-1:0] decision_live_q;
-  decision_index_t decision_write_q;
-  decision_index_t decision_read_q;
-  decision_count_t decision_count_q;
-  logic decision_push;
-  logic decision_ready;
-  logic page_out_valid_q;
-  page_req_t page_out_q;
-  logic prefer_append_q;
-  logic page_fire;
-  logic take_decision;
-  logic take_append;
-  page_entry_t page_next;
-  logic page_load;
-  logic tag_ready;
-  logic tag_valid;
-  page_tag_t tag_head;
-  logic tag_empty;
+  logic append_request_ready;
+  logic decision_room;
+  logic decision_room_two;
+  queue_t rsp_queue;
+  record_t rsp_record;
+  ring_index_t rsp_index;
   logic rsp_append;
   logic append_ok;
   logic append_fail;
   logic rsp_block;
+  logic request_match;
+  logic request_idle;
 
   // Flush and idle
-  logic [GRANT_ENTRIES-1:0] grant_match;
-  logic [DECISION_ENTRIES-1:0] decision_match;
   logic busy_for_flush;
   logic flush_quiet_q;
   logic idle_q;
-  logic append_fifo_empty;
-  logic [$clog2(APPEND_ENTRIES+1)-1:0] append_fifo_count;
-  logic [$clog2(TAG_ENTRIES+1)-1:0] tag_count;
   logic unused_cfg;
-
-  function automatic logic flushing(queue_t target);
-    return flush_i.active && flush_i.queue == target;
-  endfunction
 
   // Configuration
   // The remaining fields serve other units, and a commit's slot is found
@@ -387,19 +263,19 @@ module pbm_tail_writer
       .commit_valid_i            (commit_valid_i),
       .commit_queue_i            (commit_i.queue),
       .pick_valid_i              (pick_go),
-      .pick_queue_i              (pick1_queue_q),
+      .pick_queue_i              (pick_queue),
       .restore_valid_i           (append_fail),
-      .restore_queue_i           (tag_head.queue),
+      .restore_queue_i           (rsp_queue),
       .transfer_valid_i          (transfer_go),
-      .transfer_queue_i          (transfer1_queue_q),
+      .transfer_queue_i          (transfer_queue),
       .transfer_cells_i          (credit_t'(transfer_count)),
-      .transfer_grantless_i      (!transfer1_credit_q),
+      .transfer_grantless_i      (!transfer_credit),
       .decision_valid_i          (decision_event),
-      .decision_queue_i          (decide_q.queue),
+      .decision_queue_i          (decide_queue),
       .decision_credit_i         (take_credit),
       .decision_unacked_i        (done_claim || done_retire),
       .decision_acked_set_i      (done_retire),
-      .decision_acked_clear_i    (done_block && acked_count == acked_t'(1)),
+      .decision_acked_clear_i    (acked_clear),
       .grantless_done_valid_i    (grantless_done_valid),
       .grantless_done_queue_i    (grantless_done_queue),
       .detach_valid_i            (flush_detach_i),
@@ -412,301 +288,108 @@ module pbm_tail_writer
       .transfer_read_credit_o    (transfer_read_credit),
       .transfer_read_dram_o      (transfer_read_dram),
       .transfer_read_busy_o      (transfer_read_busy),
-      .decision_read_queue_i     (decide_q.queue),
+      .decision_read_queue_i     (decide_queue),
       .decision_read_acked_o     (decision_read_acked),
       .decision_read_unacked_o   (decision_read_unacked),
       .writeback_ready_o         (writeback_ready),
       .transfer_ready_o          (transfer_ready)
   );
 
-  // Writeback pick
-  pbm_find_first #(
-      .WIDTH(MAX_QUEUES),
-      .GROUP(FIND_GROUP)
-  ) u_writeback_find (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .request_i   (writeback_ready),
-      .pick_valid_o(writeback_pick_valid),
-      .pick_index_o(writeback_pick_queue)
+  // Writeback and transfer picks
+  pbm_tail_picks #(
+      .CREDIT_BITS   (CREDIT_BITS),
+      .RING_ENTRIES  (RING_ENTRIES),
+      .BACKOFF_CYCLES(BACKOFF_CYCLES),
+      .WRITE_AHEAD   (WRITE_AHEAD)
+  ) u_picks (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .clear_i                   (clear_i),
+      .block_cells_i             (block_cells),
+      .grantless_i               (grantless),
+      .writeback_active_i        (lazy_active_q),
+      .flush_i                   (flush_i),
+      .writeback_ready_i         (writeback_ready),
+      .transfer_ready_i          (transfer_ready),
+      .head_short_i              (head_short_i),
+      .writeback_read_queue_o    (writeback_pick_queue),
+      .writeback_read_unwritten_i(writeback_read_unwritten),
+      .writeback_read_credit_i   (writeback_read_credit),
+      .transfer_read_queue_o     (transfer_pick_queue),
+      .transfer_read_unwritten_i (transfer_read_unwritten),
+      .transfer_read_credit_i    (transfer_read_credit),
+      .transfer_read_dram_i      (transfer_read_dram),
+      .transfer_read_busy_i      (transfer_read_busy),
+      .decide_valid_i            (decide_valid),
+      .decide_queue_i            (decide_queue),
+      .credit_valid_i            (take_credit),
+      .grant_deciding_i          (grant_deciding),
+      .table_ready_i             (table_alloc_ready),
+      .request_ready_i           (append_request_ready),
+      .writes_stopped_i          (writes_stopped),
+      .write_start_i             (write_start),
+      .append_fail_i             (append_fail),
+      .cell_job_ready_i          (cell_job_ready),
+      .ring_available_i          (ring_available),
+      .pick_go_o                 (pick_go),
+      .pick_queue_o              (pick_queue),
+      .transfer_go_o             (transfer_go),
+      .transfer_queue_o          (transfer_queue),
+      .transfer_count_o          (transfer_count),
+      .transfer_credit_o         (transfer_credit),
+      .match_o                   (pick_match),
+      .idle_o                    (pick_idle)
   );
 
-  // Check the pick against the counters read one cycle earlier
-  // The read misses updates made in that cycle, so a pick is dropped when
-  // the same queue was picked, transferred or given credit then, or is in
-  // the other pipelines now. A dropped queue stays ready and comes round
-  // again.
-  assign pick_conflict = (decide_valid_q && decide_q.queue == pick1_queue_q)
-      || (transfer1_valid_q && transfer1_queue_q == pick1_queue_q)
-      || (last_pick_valid_q && last_pick_queue_q == pick1_queue_q)
-      || (last_transfer_valid_q && last_transfer_queue_q == pick1_queue_q)
-      || (last_credit_valid_q && last_credit_queue_q == pick1_queue_q);
-  assign pick_flushing = flushing(pick1_queue_q);
-
-  // Writeback runs at most WRITE_AHEAD blocks ahead of its pops, so the
-  // ordered read queue never holds more than a few blocks of writeback in
-  // front of a transfer.
-  assign pick_room = table_alloc_ready && append_fifo_ready && ahead_q != ahead_t'(WRITE_AHEAD)
-      && backoff_q == '0 && !writes_stopped;
-  assign pick_go = pick1_valid_q && pick1_full_q && pick1_credit_q && !pick_conflict
-      && !pick_flushing && lazy_active_q && pick_room && !clear_i;
-
-  // Transfer pick
-  pbm_find_first #(
-      .WIDTH(MAX_QUEUES),
-      .GROUP(FIND_GROUP)
-  ) u_transfer_find (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .request_i   (transfer_ready),
-      .pick_valid_o(transfer_pick_valid),
-      .pick_index_o(transfer_pick_queue)
+  // Grant and retirement decisions
+  pbm_tail_decision #(
+      .GRANT_ENTRIES(GRANT_ENTRIES),
+      .RING_ENTRIES (RING_ENTRIES)
+  ) u_decision (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .block_cells_i      (block_cells),
+      .flush_i            (flush_i),
+      .grant_valid_i      (grant_valid_i),
+      .grant_queue_i      (grant_queue_i),
+      .retire_valid_i     (retire_valid),
+      .retire_ready_o     (retire_ready),
+      .retire_index_i     (retire_index),
+      .retire_queue_i     (retire_queue),
+      .retire_page_i      (retire_page),
+      .retire_block_i     (retire_block),
+      .retire_error_i     (retire_error),
+      .claim_query_queue_o(claim_query_queue),
+      .claim_found_i      (claim_found),
+      .claim_found_index_i(claim_found_index),
+      .claim_check_ok_i   (claim_check_ok),
+      .claimed_query_i    (claimed_query),
+      .queue_acked_i      (decision_read_acked),
+      .queue_unacked_i    (decision_read_unacked),
+      .transfer_queue_i   (transfer_queue),
+      .decision_room_i    (decision_room),
+      .decision_room_two_i(decision_room_two),
+      .cell_job_ready_i   (cell_job_ready),
+      .ring_free_i        (ring_free),
+      .decide_valid_o     (decide_valid),
+      .decide_queue_o     (decide_queue),
+      .decide_record_o    (decide_record),
+      .decide_page_o      (decide_page),
+      .decide_block_o     (decide_block),
+      .decide_candidate_o (decide_candidate),
+      .grant_deciding_o   (grant_deciding),
+      .done_block_o       (done_block),
+      .done_claim_o       (done_claim),
+      .done_retire_o      (done_retire),
+      .abort_retire_o     (abort_retire),
+      .take_credit_o      (take_credit),
+      .poison_o           (poison),
+      .event_o            (decision_event),
+      .acked_clear_o      (acked_clear),
+      .match_o            (decision_match),
+      .idle_o             (decision_idle)
   );
-
-  // Size the transfer from the counters
-  // Credit moves as many cells as it covers. A low-latency queue with
-  // nothing in DRAM and a short head moves up to one block without credit.
-  always_comb begin
-    transfer_uses_credit = !transfer_read_credit[CREDIT_BITS-1] && transfer_read_credit != '0;
-    transfer_cells = '0;
-    if (transfer_uses_credit) begin
-      transfer_cells = transfer_read_credit;
-      if (transfer_read_unwritten < slot_count_t'(transfer_read_credit)) begin
-        transfer_cells = credit_t'(transfer_read_unwritten);
-      end
-    end else if (grantless && !transfer_read_dram && !transfer_read_busy
-                 && head_short_i[transfer_pick_queue]) begin
-      transfer_cells = credit_t'(block_cells);
-      if (transfer_read_unwritten < slot_count_t'(block_cells)) begin
-        transfer_cells = credit_t'(transfer_read_unwritten);
-      end
-    end
-  end
-
-  // Keep room in the append ring for one claimed block, so transfers never
-  // lock grants out of it.
-  assign transfer_count = (transfer1_cells_q > ring_available) ? ring_available : transfer1_cells_q;
-  assign transfer_conflict = (last_pick_valid_q && last_pick_queue_q == transfer1_queue_q)
-      || (last_transfer_valid_q && last_transfer_queue_q == transfer1_queue_q)
-      || (last_credit_valid_q && last_credit_queue_q == transfer1_queue_q);
-  assign transfer_flushing = flushing(transfer1_queue_q);
-
-  // Transfers also wait while a grant that can take ring entries is decided
-  // or replayed, so that a claim waiting for b free entries is not starved by
-  // transfers refilling the ring, and so that the two never allocate in one
-  // cycle. A grant that only gives credit to another queue lets the transfer
-  // go, because low-latency mode grants every b cycles and would otherwise
-  // lose a quarter of its transfer picks.
-  assign grant_deciding = (is_grant && (!take_credit || decide_q.queue == transfer1_queue_q))
-      || (replay_valid_q && replay_q.kind == OP_GRANT);
-  assign transfer_go = transfer1_valid_q && transfer1_cells_q != '0 && ring_available != '0
-      && !transfer_conflict
-      && !transfer_flushing && !grant_deciding && cell_job_ready && !clear_i;
-
-  // Pick pipeline registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick1_valid_q         <= 1'b0;
-      pick1_queue_q         <= '0;
-      pick1_full_q          <= 1'b0;
-      pick1_credit_q        <= 1'b0;
-      transfer1_valid_q     <= 1'b0;
-      transfer1_queue_q     <= '0;
-      transfer1_cells_q     <= '0;
-      transfer1_credit_q    <= 1'b0;
-      last_pick_valid_q     <= 1'b0;
-      last_pick_queue_q     <= '0;
-      last_transfer_valid_q <= 1'b0;
-      last_transfer_queue_q <= '0;
-      last_credit_valid_q   <= 1'b0;
-      last_credit_queue_q   <= '0;
-      backoff_q             <= '0;
-      ahead_q               <= '0;
-    end else begin
-      pick1_valid_q <= writeback_pick_valid && !clear_i;
-      pick1_queue_q <= writeback_pick_queue;
-      pick1_full_q <= writeback_read_unwritten >= slot_count_t'(block_cells);
-      pick1_credit_q <= writeback_read_credit[CREDIT_BITS-1] || writeback_read_credit == '0;
-      transfer1_valid_q <= transfer_pick_valid && !clear_i;
-      transfer1_queue_q <= transfer_pick_queue;
-      transfer1_cells_q     <= (transfer_cells > credit_t'(RING_ENTRIES))
-          ? ring_count_t'(RING_ENTRIES) : ring_count_t'(transfer_cells);
-      transfer1_credit_q <= transfer_uses_credit;
-      last_pick_valid_q <= pick_go;
-      last_pick_queue_q <= pick1_queue_q;
-      last_transfer_valid_q <= transfer_go;
-      last_transfer_queue_q <= transfer1_queue_q;
-      last_credit_valid_q <= decision_event && take_credit;
-      last_credit_queue_q <= decide_q.queue;
-      if (clear_i) begin
-        ahead_q <= '0;
-      end else begin
-        ahead_q <= ahead_q + ahead_t'(pick_go) - ahead_t'(write_start) - ahead_t'(append_fail);
-      end
-      // A failed append means no page was free, so picks pause for a while
-      // rather than repeat the request at once.
-      if (append_fail) begin
-        backoff_q <= backoff_t'(BACKOFF_CYCLES);
-      end else if (backoff_q != '0) begin
-        backoff_q <= backoff_q - 1'b1;
-      end
-    end
-  end
-
-  // Grant queue
-  assign grant_push = grant_valid_i && !flushing(grant_queue_i) && !clear_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_live_q  <= '0;
-      grant_write_q <= '0;
-      grant_read_q  <= '0;
-      grant_count_q <= '0;
-    end else if (clear_i) begin
-      grant_live_q  <= '0;
-      grant_write_q <= '0;
-      grant_read_q  <= '0;
-      grant_count_q <= '0;
-    end else begin
-      if (grant_push) begin
-        grant_live_q[grant_write_q] <= 1'b1;
-      end
-      if (grant_pop) begin
-        grant_live_q[grant_read_q] <= 1'b0;
-      end
-      grant_write_q <= grant_write_q + grant_index_t'(grant_push);
-      grant_read_q  <= grant_read_q + grant_index_t'(grant_pop);
-      grant_count_q <= grant_count_q + grant_count_t'(grant_push) - grant_count_t'(grant_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant_push) begin
-      grant_queue_q[grant_write_q] <= grant_queue_i;
-    end
-  end
-
-  // Select the next decision
-  // A replayed operation goes first, then grants, then write retirements.
-  // Retirements follow each other in consecutive cycles and must stay in
-  // order, so one that will poison a page is taken only while the decision
-  // FIFO has room for it and for the operation ahead of it, and never
-  // replays.
-  assign retire_room = !retire_error || decision_count_q <= decision_count_t'(DECISION_ENTRIES - 2);
-
-  always_comb begin
-    select_op    = replay_q;
-    select_valid = replay_valid_q;
-    grant_pop    = 1'b0;
-    retire_ready = 1'b0;
-    if (!replay_valid_q && grant_count_q != '0) begin
-      select_op = '{
-          kind: OP_GRANT,
-          queue: grant_queue_q[grant_read_q],
-          record: '0,
-          page: '0,
-          block: '0,
-          error: 1'b0
-      };
-      select_valid = 1'b1;
-      grant_pop = 1'b1;
-    end else if (!replay_valid_q && retire_valid && retire_room) begin
-      select_op = '{
-          kind: OP_RETIRE,
-          queue: retire_queue,
-          record: retire_index,
-          page: retire_page,
-          block: retire_block,
-          error: retire_error
-      };
-      select_valid = 1'b1;
-      retire_ready = 1'b1;
-    end
-    if (clear_i) begin
-      select_valid = 1'b0;
-      grant_pop    = 1'b0;
-      retire_ready = 1'b0;
-    end
-  end
-
-  // Only a grant needs a claim candidate, so the search takes its queue
-  // from the replay register or the grant queue head, not from a retirement.
-  assign claim_query_queue = replay_valid_q ? replay_q.queue : grant_queue_q[grant_read_q];
-
-  // Acknowledged block counts
-  pbm_ram_1r1w #(
-      .DEPTH(MAX_QUEUES),
-      .WIDTH(ACKED_BITS)
-  ) u_acked (
-      .clk_i       (clk_i),
-      .write_en_i  (acked_write),
-      .write_addr_i(decide_q.queue),
-      .write_data_i(acked_write_data),
-      .read_en_i   (select_valid),
-      .read_addr_i (select_op.queue),
-      .read_data_o (acked_read_data)
-  );
-
-  // Decide
-  // The count is forwarded from the write of the last cycle, which the RAM
-  // read missed, and is zero while the queue's flag says so because a flush
-  // or clear resets only the flag.
-  assign acked_raw = (forward_valid_q && forward_queue_q == decide_q.queue)
-      ? forward_count_q : acked_read_data;
-  assign acked_count = decision_read_acked ? acked_raw : '0;
-
-  assign is_grant = decide_valid_q && decide_q.kind == OP_GRANT;
-  assign is_retire = decide_valid_q && decide_q.kind == OP_RETIRE;
-  assign discard = is_grant && flushing(decide_q.queue);
-  assign take_block = is_grant && !discard && decision_read_acked;
-  assign take_claim = is_grant && !discard && !decision_read_acked && decision_read_unacked;
-  assign take_credit = is_grant && !discard && !decision_read_acked && !decision_read_unacked;
-  assign block_ok = decision_ready && ring_free != '0;
-  assign claim_ok = decide_found_q && claim_check_ok && decision_ready && cell_job_ready
-      && ring_free >= ring_count_t'(block_cells);
-  assign done_block = take_block && block_ok;
-  assign done_claim = take_claim && claim_ok;
-  assign abort_retire = is_retire && claimed_query;
-  assign done_retire = is_retire && !claimed_query && (!decide_q.error || decision_ready);
-  assign complete = discard || take_credit || done_block || done_claim || done_retire
-      || abort_retire;
-  assign replay = decide_valid_q && !complete && !clear_i;
-  assign decision_event = take_credit || done_block || done_claim || done_retire;
-
-  assign acked_write = done_block || done_retire;
-  assign acked_write_data = done_retire ? acked_count + 1'b1 : acked_count - 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      replay_valid_q     <= 1'b0;
-      replay_q           <= '0;
-      decide_valid_q     <= 1'b0;
-      decide_q           <= '0;
-      decide_found_q     <= 1'b0;
-      decide_candidate_q <= '0;
-      forward_valid_q    <= 1'b0;
-      forward_queue_q    <= '0;
-      forward_count_q    <= '0;
-    end else begin
-      replay_valid_q  <= replay;
-      decide_valid_q  <= select_valid;
-      forward_valid_q <= acked_write;
-      if (replay) begin
-        replay_q <= decide_q;
-      end
-      if (select_valid) begin
-        decide_q           <= select_op;
-        decide_found_q     <= claim_found;
-        decide_candidate_q <= claim_found_index;
-      end
-      if (acked_write) begin
-        forward_queue_q <= decide_q.queue;
-        forward_count_q <= acked_write_data;
-      end
-    end
-  end
 
   // Write table
   pbm_write_table u_table (
@@ -714,11 +397,11 @@ module pbm_tail_writer
       .rst_ni               (rst_ni),
       .clear_i              (clear_i),
       .alloc_valid_i        (pick_go),
-      .alloc_queue_i        (pick1_queue_q),
+      .alloc_queue_i        (pick_queue),
       .alloc_ready_o        (table_alloc_ready),
       .alloc_index_o        (table_alloc_index),
       .append_valid_i       (rsp_append),
-      .append_index_i       (tag_head.record),
+      .append_index_i       (rsp_record),
       .append_ok_i          (page_rsp_i.ok),
       .append_page_i        (page_rsp_i.page),
       .append_block_i       (page_rsp_i.block),
@@ -729,14 +412,14 @@ module pbm_tail_writer
       .claim_query_queue_i  (claim_query_queue),
       .claim_found_o        (claim_found),
       .claim_found_index_o  (claim_found_index),
-      .claim_check_index_i  (decide_candidate_q),
-      .claim_check_queue_i  (decide_q.queue),
+      .claim_check_index_i  (decide_candidate),
+      .claim_check_queue_i  (decide_queue),
       .claim_check_ok_o     (claim_check_ok),
       .claim_valid_i        (done_claim),
-      .claim_index_i        (decide_candidate_q),
+      .claim_index_i        (decide_candidate),
       .claim_done_valid_i   (claim_done_valid),
       .claim_done_index_i   (claim_done_index),
-      .claimed_query_index_i(decide_q.record),
+      .claimed_query_index_i(decide_record),
       .claimed_query_o      (claimed_query),
       .write_cmd_valid_o    (write_cmd_valid_o),
       .write_cmd_ready_i    (write_cmd_ready_i),
@@ -752,7 +435,7 @@ module pbm_tail_writer
       .retire_block_o       (retire_block),
       .retire_error_o       (retire_error),
       .retire_result_valid_i(done_retire || abort_retire),
-      .retire_result_index_i(decide_q.record),
+      .retire_result_index_i(decide_record),
       .retire_result_acked_i(done_retire),
       .release_valid_o      (release_valid),
       .release_index_o      (release_index),
@@ -765,8 +448,8 @@ module pbm_tail_writer
   // Tail reads
   assign cell_job_valid  = done_claim || transfer_go;
   assign cell_job_claim  = done_claim;
-  assign cell_job_queue  = done_claim ? decide_q.queue : transfer1_queue_q;
-  assign cell_job_record = decide_candidate_q;
+  assign cell_job_queue  = done_claim ? decide_queue : transfer_queue;
+  assign cell_job_record = decide_candidate;
   assign cell_job_cells  = done_claim ? ring_count_t'(block_cells) : transfer_count;
 
   pbm_tail_reader #(
@@ -780,8 +463,8 @@ module pbm_tail_writer
       .clear_i            (clear_i),
       .block_cells_i      (block_cells),
       .write_job_valid_i  (append_ok),
-      .write_job_record_i (tag_head.record),
-      .write_job_queue_i  (tag_head.queue),
+      .write_job_record_i (rsp_record),
+      .write_job_queue_i  (rsp_queue),
       .cell_job_valid_i   (cell_job_valid),
       .cell_job_ready_o   (cell_job_ready),
       .cell_job_claim_i   (cell_job_claim),
@@ -847,7 +530,7 @@ module pbm_tail_writer
   // Head appends
   assign ring_alloc_valid = done_block || done_claim || transfer_go;
   assign ring_alloc_kind  = done_block ? APPEND_BLOCK : APPEND_CELL;
-  assign ring_alloc_queue = (done_block || done_claim) ? decide_q.queue : transfer1_queue_q;
+  assign ring_alloc_queue = (done_block || done_claim) ? decide_queue : transfer_queue;
   assign ring_alloc_cells = done_block ? ring_count_t'(1) : cell_job_cells;
 
   pbm_append_buffer #(
@@ -861,7 +544,7 @@ module pbm_tail_writer
       .alloc_kind_i          (ring_alloc_kind),
       .alloc_queue_i         (ring_alloc_queue),
       .alloc_cells_i         (ring_alloc_cells),
-      .alloc_grantless_i     (transfer_go && !transfer1_credit_q),
+      .alloc_grantless_i     (transfer_go && !transfer_credit),
       .alloc_base_o          (ring_base),
       .free_o                (ring_free),
       .spare_o               (ring_available),
@@ -870,7 +553,7 @@ module pbm_tail_writer
       .cell_tag_i            (cell_data_tag),
       .cell_data_i           (cell_data),
       .block_valid_i         (rsp_block),
-      .block_index_i         (tag_head.index),
+      .block_index_i         (rsp_index),
       .block_page_i          (page_rsp_i.page),
       .block_block_i         (page_rsp_i.block),
       .block_poison_i        (page_rsp_i.poison),
@@ -885,186 +568,60 @@ module pbm_tail_writer
       .empty_o               (append_empty)
   );
 
-  // Page requests from picks
-  assign pick_entry = '{
-          request: '{op: PAGE_OP_APPEND, queue: pick1_queue_q, page: '0, block: '0},
-          tag: TAG_APPEND,
-          record: table_alloc_index,
-          index: '0
-      };
-
-  pbm_fifo #(
-      .T    (page_entry_t),
-      .DEPTH(APPEND_ENTRIES)
-  ) u_append_requests (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .push_valid_i(pick_go),
-      .push_ready_o(append_fifo_ready),
-      .push_data_i (pick_entry),
-      .pop_valid_o (append_fifo_valid),
-      .pop_ready_i (page_load && take_append),
-      .pop_data_o  (append_fifo_head),
-      .count_o     (append_fifo_count)
+  // Page requests
+  pbm_tail_page_requests #(
+      .RING_ENTRIES    (RING_ENTRIES),
+      .APPEND_ENTRIES  (APPEND_ENTRIES),
+      .DECISION_ENTRIES(DECISION_ENTRIES),
+      .TAG_ENTRIES     (TAG_ENTRIES)
+  ) u_page_requests (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .append_valid_i     (pick_go),
+      .append_ready_o     (append_request_ready),
+      .append_queue_i     (pick_queue),
+      .append_record_i    (table_alloc_index),
+      .block_valid_i      (done_block),
+      .claim_valid_i      (done_claim),
+      .poison_valid_i     (poison),
+      .decision_queue_i   (decide_queue),
+      .decision_record_i  (decide_candidate),
+      .decision_index_i   (ring_base),
+      .poison_page_i      (decide_page),
+      .poison_block_i     (decide_block),
+      .decision_room_o    (decision_room),
+      .decision_room_two_o(decision_room_two),
+      .page_req_valid_o   (page_req_valid_o),
+      .page_req_ready_i   (page_req_ready_i),
+      .page_req_o         (page_req_o),
+      .page_rsp_valid_i   (page_rsp_valid_i),
+      .page_rsp_i         (page_rsp_i),
+      .rsp_queue_o        (rsp_queue),
+      .rsp_record_o       (rsp_record),
+      .rsp_index_o        (rsp_index),
+      .rsp_append_o       (rsp_append),
+      .rsp_append_ok_o    (append_ok),
+      .rsp_append_fail_o  (append_fail),
+      .rsp_block_o        (rsp_block),
+      .match_queue_i      (flush_i.queue),
+      .match_o            (request_match),
+      .idle_o             (request_idle)
   );
-
-  // Page requests from decisions
-  always_comb begin
-    decision_push = done_block || done_claim || (done_retire && decide_q.error);
-    decision_entry = '{
-        request: '{
-            op: done_block ? PAGE_OP_CONSUME : PAGE_OP_CLAIM,
-            queue: decide_q.queue,
-            page: '0,
-            block: '0
-        },
-        tag: done_block ? TAG_BLOCK : TAG_CLAIM,
-        record: decide_candidate_q,
-        index: ring_base
-    };
-    if (is_retire) begin
-      decision_entry = '{
-          request: '{
-              op: PAGE_OP_POISON,
-              queue: decide_q.queue,
-              page: decide_q.page,
-              block: decide_q.block
-          },
-          tag: TAG_NONE,
-          record: decide_q.record,
-          index: '0
-      };
-    end
-  end
-
-  assign decision_ready = decision_count_q != decision_count_t'(DECISION_ENTRIES);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decision_live_q  <= '0;
-      decision_write_q <= '0;
-      decision_read_q  <= '0;
-      decision_count_q <= '0;
-    end else if (clear_i) begin
-      decision_live_q  <= '0;
-      decision_write_q <= '0;
-      decision_read_q  <= '0;
-      decision_count_q <= '0;
-    end else begin
-      if (decision_push) begin
-        decision_live_q[decision_write_q] <= 1'b1;
-      end
-      if (page_load && take_decision) begin
-        decision_live_q[decision_read_q] <= 1'b0;
-      end
-      decision_write_q <= decision_write_q + decision_index_t'(decision_push);
-      decision_read_q <= decision_read_q + decision_index_t'(page_load && take_decision);
-      decision_count_q <= decision_count_q + decision_count_t'(decision_push)
-          - decision_count_t'(page_load && take_decision);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (decision_push) begin
-      decision_q[decision_write_q] <= decision_entry;
-    end
-  end
-
-  // Send page requests
-  // Decisions go first unless appends lost the last contest. The response
-  // tag is queued as the request is loaded, so it is in place before any
-  // response.
-  assign page_fire = page_out_valid_q && page_req_ready_i;
-  assign take_decision = decision_count_q != '0 && (!append_fifo_valid || !prefer_append_q);
-  assign take_append = append_fifo_valid && !take_decision;
-  assign page_next = take_decision ? decision_q[decision_read_q] : append_fifo_head;
-  assign page_load = (!page_out_valid_q || page_fire) && (take_decision || take_append)
-      && (page_next.tag == TAG_NONE || tag_ready) && !clear_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      page_out_valid_q <= 1'b0;
-      page_out_q       <= '0;
-      prefer_append_q  <= 1'b0;
-    end else if (clear_i) begin
-      page_out_valid_q <= 1'b0;
-      prefer_append_q  <= 1'b0;
-    end else begin
-      if (page_load) begin
-        page_out_valid_q <= 1'b1;
-        page_out_q       <= page_next.request;
-        prefer_append_q  <= take_decision;
-      end else if (page_fire) begin
-        page_out_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign page_req_valid_o = page_out_valid_q;
-  assign page_req_o = page_out_q;
-
-  pbm_fifo #(
-      .T    (page_tag_t),
-      .DEPTH(TAG_ENTRIES)
-  ) u_tags (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .clear_i(clear_i),
-      .push_valid_i(page_load && page_next.tag != TAG_NONE),
-      .push_ready_o(tag_ready),
-      .push_data_i(
-      '{
-          tag: page_next.tag,
-          queue: page_next.request.queue,
-          record: page_next.record,
-          index: page_next.index
-      }
-      ),
-      .pop_valid_o(tag_valid),
-      .pop_ready_i(page_rsp_valid_i),
-      .pop_data_o(tag_head),
-      .count_o(tag_count)
-  );
-
-  // Route page responses
-  assign rsp_append  = page_rsp_valid_i && tag_head.tag == TAG_APPEND;
-  assign append_ok   = rsp_append && page_rsp_i.ok;
-  assign append_fail = rsp_append && !page_rsp_i.ok;
-  assign rsp_block   = page_rsp_valid_i && tag_head.tag == TAG_BLOCK;
-  assign tag_empty   = !tag_valid;
 
   // Flush quiet
-  always_comb begin
-    for (int unsigned i = 0; i < GRANT_ENTRIES; i++) begin
-      grant_match[i] = grant_live_q[i] && grant_queue_q[i] == flush_i.queue;
-    end
-    for (int unsigned i = 0; i < DECISION_ENTRIES; i++) begin
-      decision_match[i] = decision_live_q[i] && decision_q[i].request.queue == flush_i.queue;
-    end
-  end
-
-  assign busy_for_flush = |grant_match || |decision_match || table_match || reader_match
-      || append_match || (replay_valid_q && replay_q.queue == flush_i.queue)
-      || (decide_valid_q && decide_q.queue == flush_i.queue)
-      || (pick1_valid_q && pick1_queue_q == flush_i.queue)
-      || (transfer1_valid_q && transfer1_queue_q == flush_i.queue)
-      || (page_out_valid_q && page_out_q.queue == flush_i.queue);
+  assign busy_for_flush = decision_match || request_match || table_match || reader_match
+      || append_match || pick_match;
 
   // Idle
-  assign append_fifo_empty = !append_fifo_valid;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_quiet_q <= 1'b0;
       idle_q        <= 1'b0;
     end else begin
       flush_quiet_q <= !busy_for_flush;
-      idle_q <= grant_count_q == '0 && !replay_valid_q && !decide_valid_q && !pick1_valid_q
-          && !transfer1_valid_q && !writeback_pick_valid && !transfer_pick_valid
-          && append_fifo_empty && decision_count_q == '0 && !page_out_valid_q && tag_empty
-          && table_empty && reader_idle && append_empty && write_buffer_empty
-          && writeback_ready == '0 && transfer_ready == '0;
+      idle_q <= decision_idle && pick_idle && request_idle && table_empty && reader_idle && append_empty
+          && write_buffer_empty && writeback_ready == '0 && transfer_ready == '0;
     end
   end
 
@@ -1072,52 +629,11 @@ module pbm_tail_writer
   assign idle_o = idle_q;
 
   // Assertions
-  logic page_rsp_mismatch;
-
-  assign page_rsp_mismatch = page_rsp_valid_i && tag_valid
-      && (tag_head.tag == TAG_APPEND) != (page_rsp_i.op == PAGE_OP_APPEND);
-
-  `PBM_ASSERT_NEVER(grant_overflow_a,
-                    grant_push && !grant_pop && grant_count_q == grant_count_t'(GRANT_ENTRIES))
-  `PBM_ASSERT(append_fifo_range_a, append_fifo_count <= ($bits(append_fifo_count))'(APPEND_ENTRIES))
-  `PBM_ASSERT(tag_range_a, tag_count <= ($bits(tag_count))'(TAG_ENTRIES))
-  `PBM_ASSERT_NEVER(page_rsp_unexpected_a, page_rsp_valid_i && !tag_valid)
-  `PBM_ASSERT_NEVER(page_rsp_op_a, page_rsp_mismatch)
-  `PBM_ASSERT_NEVER(
-      consume_failed_a,
-      page_rsp_valid_i && !page_rsp_i.ok && (page_rsp_i.op == PAGE_OP_CONSUME || page_rsp_i.op == PAGE_OP_CLAIM))
-  `PBM_ASSERT(ahead_range_a, ahead_q <= ahead_t'(WRITE_AHEAD))
-  `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start) + ahead_t'(append_fail))
   `PBM_ASSERT_NEVER(ring_overlap_a, (done_block || done_claim) && transfer_go)
-  `PBM_ASSERT_NEVER(acked_overflow_a, done_retire && acked_count == '1)
-  `PBM_ASSERT_NEVER(retire_replay_a, replay && is_retire)
   `PBM_ASSERT_NEVER(detach_busy_a, flush_detach_i && !flush_quiet_q)
-  `PBM_ASSERT_STABLE(page_req_stable_a, page_req_valid_o, page_req_ready_i, page_req_o)
-  `PBM_ASSERT_KNOWN(page_req_valid_known_a, page_req_valid_o)
   `PBM_ASSERT_KNOWN(write_cmd_valid_known_a, write_cmd_valid_o)
-  `PBM_COVER(claim_c, done_claim)
-  `PBM_COVER(append_fail_c, append_fail)
-  `PBM_COVER(replay_c, replay)
-  `PBM_COVER(grantless_c, transfer_go && !transfer1_credit_q)
 
 `ifndef SYNTHESIS
-  // Replay progress
-  // A replayed decision waits only for an append response or buffer room,
-  // so a long streak means a lost record.
-  int unsigned replay_streak_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      replay_streak_q <= 0;
-    end else if (replay) begin
-      replay_streak_q <= replay_streak_q + 1;
-    end else if (decide_valid_q) begin
-      replay_streak_q <= 0;
-    end
-  end
-
-  `PBM_ASSERT(replay_progress_a, replay_streak_q < 1024)
-
   // Cell order and slot ownership
   pbm_tail_writer_checker #(
       .RING_ENTRIES(RING_ENTRIES)
@@ -1142,11 +658,11 @@ module pbm_tail_writer
       .cell_index_i     (cell_data_index),
       .cell_queue_i     (cell_data_queue),
       .append_ok_i      (append_ok),
-      .append_record_i  (tag_head.record),
+      .append_record_i  (rsp_record),
       .append_page_i    (page_rsp_i.page),
       .append_block_i   (page_rsp_i.block),
       .block_valid_i    (rsp_block),
-      .block_index_i    (tag_head.index),
+      .block_index_i    (rsp_index),
       .beat_valid_i     (write_beat_valid_o),
       .beat_ready_i     (write_beat_ready_i),
       .beat_last_i      (write_beat_o.last),

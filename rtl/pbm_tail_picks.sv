@@ -1,0 +1,259 @@
+// Writeback and transfer picks
+
+`include "pbm_assert.svh"
+
+module pbm_tail_picks
+  import pbm_pkg::*;
+#(
+    parameter int unsigned CREDIT_BITS = SLOT_COUNT_BITS + 1,
+    parameter int unsigned RING_ENTRIES = 64,
+    parameter int unsigned BACKOFF_CYCLES = 16,
+    parameter int unsigned WRITE_AHEAD = 4,
+    localparam int unsigned RING_BITS = $clog2(RING_ENTRIES),
+    localparam type credit_t = logic [CREDIT_BITS-1:0],
+    localparam type ring_count_t = logic [RING_BITS:0]
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input block_cells_t block_cells_i,
+    input logic         grantless_i,
+    input logic         writeback_active_i,
+    input flush_state_t flush_i,
+
+    input logic [MAX_QUEUES-1:0] writeback_ready_i,
+    input logic [MAX_QUEUES-1:0] transfer_ready_i,
+    input logic [MAX_QUEUES-1:0] head_short_i,
+
+    output queue_t      writeback_read_queue_o,
+    input  slot_count_t writeback_read_unwritten_i,
+    input  credit_t     writeback_read_credit_i,
+    output queue_t      transfer_read_queue_o,
+    input  slot_count_t transfer_read_unwritten_i,
+    input  credit_t     transfer_read_credit_i,
+    input  logic        transfer_read_dram_i,
+    input  logic        transfer_read_busy_i,
+
+    input logic   decide_valid_i,
+    input queue_t decide_queue_i,
+    input logic   credit_valid_i,
+    input logic   grant_deciding_i,
+
+    input logic        table_ready_i,
+    input logic        request_ready_i,
+    input logic        writes_stopped_i,
+    input logic        write_start_i,
+    input logic        append_fail_i,
+    input logic        cell_job_ready_i,
+    input ring_count_t ring_available_i,
+
+    output logic   pick_go_o,
+    output queue_t pick_queue_o,
+
+    output logic        transfer_go_o,
+    output queue_t      transfer_queue_o,
+    output ring_count_t transfer_count_o,
+    output logic        transfer_credit_o,
+
+    output logic match_o,
+    output logic idle_o
+);
+
+  localparam int unsigned FIND_GROUP = (MAX_QUEUES >= 64) ? 32 : MAX_QUEUES / 2;
+  localparam int unsigned BACKOFF_BITS = $clog2(BACKOFF_CYCLES + 1);
+  localparam int unsigned AHEAD_BITS = $clog2(WRITE_AHEAD + 1);
+
+  typedef logic [BACKOFF_BITS-1:0] backoff_t;
+  typedef logic [AHEAD_BITS-1:0] ahead_t;
+
+  // Writeback picks
+  logic writeback_pick_valid;
+  queue_t writeback_pick_queue;
+  logic pick1_valid_q;
+  queue_t pick1_queue_q;
+  logic pick1_full_q;
+  logic pick1_credit_q;
+  logic pick_conflict;
+  logic pick_flushing;
+  logic pick_room;
+  logic pick_go;
+  backoff_t backoff_q;
+  ahead_t ahead_q;
+
+  // Transfer picks
+  logic transfer_pick_valid;
+  queue_t transfer_pick_queue;
+  credit_t transfer_cells;
+  logic transfer_uses_credit;
+  logic transfer1_valid_q;
+  queue_t transfer1_queue_q;
+  ring_count_t transfer1_cells_q;
+  logic transfer1_credit_q;
+  ring_count_t transfer_count;
+  logic transfer_conflict;
+  logic transfer_flushing;
+  logic transfer_go;
+
+  // Same-queue events of the last cycle
+  logic last_pick_valid_q;
+  queue_t last_pick_queue_q;
+  logic last_transfer_valid_q;
+  queue_t last_transfer_queue_q;
+  logic last_credit_valid_q;
+  queue_t last_credit_queue_q;
+
+  function automatic logic flushing(queue_t target);
+    return flush_i.active && flush_i.queue == target;
+  endfunction
+
+  // Writeback pick
+  pbm_find_first #(
+      .WIDTH(MAX_QUEUES),
+      .GROUP(FIND_GROUP)
+  ) u_writeback_find (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .request_i   (writeback_ready_i),
+      .pick_valid_o(writeback_pick_valid),
+      .pick_index_o(writeback_pick_queue)
+  );
+
+  // Check the pick against the counters read one cycle earlier
+  // The read misses updates made in that cycle, so a pick is dropped when
+  // the same queue was picked, transferred or given credit then, or is in
+  // the other pipelines now. A dropped queue stays ready and comes round
+  // again.
+  assign pick_conflict = (decide_valid_i && decide_queue_i == pick1_queue_q)
+      || (transfer1_valid_q && transfer1_queue_q == pick1_queue_q)
+      || (last_pick_valid_q && last_pick_queue_q == pick1_queue_q)
+      || (last_transfer_valid_q && last_transfer_queue_q == pick1_queue_q)
+      || (last_credit_valid_q && last_credit_queue_q == pick1_queue_q);
+  assign pick_flushing = flushing(pick1_queue_q);
+
+  // Writeback runs at most WRITE_AHEAD blocks ahead of its pops, so the
+  // ordered read queue never holds more than a few blocks of writeback in
+  // front of a transfer.
+  assign pick_room = table_ready_i && request_ready_i && ahead_q != ahead_t'(WRITE_AHEAD)
+      && backoff_q == '0 && !writes_stopped_i;
+  assign pick_go = pick1_valid_q && pick1_full_q && pick1_credit_q && !pick_conflict
+      && !pick_flushing && writeback_active_i && pick_room && !clear_i;
+
+  // Transfer pick
+  pbm_find_first #(
+      .WIDTH(MAX_QUEUES),
+      .GROUP(FIND_GROUP)
+  ) u_transfer_find (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .request_i   (transfer_ready_i),
+      .pick_valid_o(transfer_pick_valid),
+      .pick_index_o(transfer_pick_queue)
+  );
+
+  // Size the transfer from the counters
+  // Credit moves as many cells as it covers. A low-latency queue with
+  // nothing in DRAM and a short head moves up to one block without credit.
+  always_comb begin
+    transfer_uses_credit = !transfer_read_credit_i[CREDIT_BITS-1] && transfer_read_credit_i != '0;
+    transfer_cells = '0;
+    if (transfer_uses_credit) begin
+      transfer_cells = transfer_read_credit_i;
+      if (transfer_read_unwritten_i < slot_count_t'(transfer_read_credit_i)) begin
+        transfer_cells = credit_t'(transfer_read_unwritten_i);
+      end
+    end else if (grantless_i && !transfer_read_dram_i && !transfer_read_busy_i
+                 && head_short_i[transfer_pick_queue]) begin
+      transfer_cells = credit_t'(block_cells_i);
+      if (transfer_read_unwritten_i < slot_count_t'(block_cells_i)) begin
+        transfer_cells = credit_t'(transfer_read_unwritten_i);
+      end
+    end
+  end
+
+  // Keep room in the append ring for one claimed block, so transfers never
+  // lock grants out of it.
+  assign transfer_count = (transfer1_cells_q > ring_available_i) ? ring_available_i : transfer1_cells_q;
+  assign transfer_conflict = (last_pick_valid_q && last_pick_queue_q == transfer1_queue_q)
+      || (last_transfer_valid_q && last_transfer_queue_q == transfer1_queue_q)
+      || (last_credit_valid_q && last_credit_queue_q == transfer1_queue_q);
+  assign transfer_flushing = flushing(transfer1_queue_q);
+
+  // Transfers wait while a grant is decided or replayed
+  assign transfer_go = transfer1_valid_q && transfer1_cells_q != '0 && ring_available_i != '0
+      && !transfer_conflict
+      && !transfer_flushing && !grant_deciding_i && cell_job_ready_i && !clear_i;
+
+  // Pick pipeline registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick1_valid_q         <= 1'b0;
+      pick1_queue_q         <= '0;
+      pick1_full_q          <= 1'b0;
+      pick1_credit_q        <= 1'b0;
+      transfer1_valid_q     <= 1'b0;
+      transfer1_queue_q     <= '0;
+      transfer1_cells_q     <= '0;
+      transfer1_credit_q    <= 1'b0;
+      last_pick_valid_q     <= 1'b0;
+      last_pick_queue_q     <= '0;
+      last_transfer_valid_q <= 1'b0;
+      last_transfer_queue_q <= '0;
+      last_credit_valid_q   <= 1'b0;
+      last_credit_queue_q   <= '0;
+      backoff_q             <= '0;
+      ahead_q               <= '0;
+    end else begin
+      pick1_valid_q <= writeback_pick_valid && !clear_i;
+      pick1_queue_q <= writeback_pick_queue;
+      pick1_full_q <= writeback_read_unwritten_i >= slot_count_t'(block_cells_i);
+      pick1_credit_q <= writeback_read_credit_i[CREDIT_BITS-1] || writeback_read_credit_i == '0;
+      transfer1_valid_q <= transfer_pick_valid && !clear_i;
+      transfer1_queue_q <= transfer_pick_queue;
+      transfer1_cells_q     <= (transfer_cells > credit_t'(RING_ENTRIES))
+          ? ring_count_t'(RING_ENTRIES) : ring_count_t'(transfer_cells);
+      transfer1_credit_q <= transfer_uses_credit;
+      last_pick_valid_q <= pick_go;
+      last_pick_queue_q <= pick1_queue_q;
+      last_transfer_valid_q <= transfer_go;
+      last_transfer_queue_q <= transfer1_queue_q;
+      last_credit_valid_q <= credit_valid_i;
+      last_credit_queue_q <= decide_queue_i;
+      if (clear_i) begin
+        ahead_q <= '0;
+      end else begin
+        ahead_q <= ahead_q + ahead_t'(pick_go) - ahead_t'(write_start_i) - ahead_t'(append_fail_i);
+      end
+      // A failed append means no page was free, so picks pause for a while
+      // rather than repeat the request at once.
+      if (append_fail_i) begin
+        backoff_q <= backoff_t'(BACKOFF_CYCLES);
+      end else if (backoff_q != '0) begin
+        backoff_q <= backoff_q - 1'b1;
+      end
+    end
+  end
+
+  // Outputs
+  assign writeback_read_queue_o = writeback_pick_queue;
+  assign transfer_read_queue_o = transfer_pick_queue;
+  assign pick_go_o = pick_go;
+  assign pick_queue_o = pick1_queue_q;
+  assign transfer_go_o = transfer_go;
+  assign transfer_queue_o = transfer1_queue_q;
+  assign transfer_count_o = transfer_count;
+  assign transfer_credit_o = transfer1_credit_q;
+
+  assign match_o = (pick1_valid_q && pick1_queue_q == flush_i.queue)
+      || (transfer1_valid_q && transfer1_queue_q == flush_i.queue);
+  assign idle_o = !pick1_valid_q && !transfer1_valid_q && !writeback_pick_valid
+      && !transfer_pick_valid;
+
+  // Assertions
+  `PBM_ASSERT(ahead_range_a, ahead_q <= ahead_t'(WRITE_AHEAD))
+  `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start_i) + ahead_t'(append_fail_i))
+  `PBM_COVER(grantless_c, transfer_go && !transfer1_credit_q)
+
+endmodule
