@@ -440,6 +440,8 @@ module pbm_tail_writer
       .release_valid_o      (release_valid),
       .release_index_o      (release_index),
       .release_done_i       (release_done),
+      .detach_valid_i       (flush_detach_i),
+      .detach_queue_i       (flush_i.queue),
       .match_queue_i        (flush_i.queue),
       .match_o              (table_match),
       .empty_o              (table_empty)

@@ -62,6 +62,9 @@ module pbm_write_table
     output record_t release_index_o,
     input  logic    release_done_i,
 
+    input logic   detach_valid_i,
+    input queue_t detach_queue_i,
+
     input  queue_t match_queue_i,
     output logic   match_o,
     output logic   empty_o
@@ -85,6 +88,8 @@ module pbm_write_table
   logic [WRITE_RECORDS-1:0] acked_q;
   logic [WRITE_RECORDS-1:0] retired_q;
   logic [WRITE_RECORDS-1:0] decided_q;
+  logic [WRITE_RECORDS-1:0] dropped_q;
+  logic [WRITE_RECORDS-1:0] drop_waiting_q;
   queue_t queue_q[WRITE_RECORDS];
   page_t page_q[WRITE_RECORDS];
   page_block_t block_q[WRITE_RECORDS];
@@ -97,7 +102,6 @@ module pbm_write_table
   record_t resolve_q;
   count_t count_q;
   logic stopped_q;
-  logic shown_q;
 
   logic alloc;
   logic free_head;
@@ -108,6 +112,16 @@ module pbm_write_table
   logic retire_pass;
   logic retire_skip;
   logic issued_valid;
+  logic head_release;
+  logic drop_pending;
+  record_t drop_index;
+  logic release_held_q;
+  logic release_drop_q;
+  record_t release_index_q;
+  logic release_drop;
+  logic [WRITE_RECORDS-1:0] stranded;
+  logic [WRITE_RECORDS-1:0] unfilled;
+  logic [WRITE_RECORDS-1:0] dead;
   logic issued_ready;
   count_t issued_count;
   record_t issued_index;
@@ -149,7 +163,7 @@ module pbm_write_table
   // Records at or after the head are older than those before it, so the
   // first match of the upper part wins, and no rotation is needed.
   always_comb begin
-    claimable = live_q & appended_q & ~claimed_q & ~acked_q;
+    claimable = live_q & appended_q & ~claimed_q & ~acked_q & ~dropped_q;
     claimable = claimable | (live_q & ~appended_q & ~failed_q & ~claimed_q);
     for (int unsigned i = 0; i < WRITE_RECORDS; i++) begin
       claim_match[i] = claimable[i] && queue_q[i] == claim_query_queue_i;
@@ -165,16 +179,18 @@ module pbm_write_table
   assign claim_found_o = |claim_match;
   assign claim_check_ok_o = live_q[claim_check_index_i] && appended_q[claim_check_index_i]
       && !claimed_q[claim_check_index_i] && !acked_q[claim_check_index_i]
+      && !dropped_q[claim_check_index_i]
       && queue_q[claim_check_index_i] == claim_check_queue_i;
   assign claimed_query_o = claimed_q[claimed_query_index_i];
 
   // Issue write commands in order, skipping failed records
   // With every record issued and the table full, the issue pointer meets the
-  // head again, so a record already passed is never issued twice. Once
-  // writes stop, a command already shown is held, as the handshake requires,
-  // and no other is offered.
+  // head again, so a record already passed is never issued twice. The memory
+  // port takes no command once it has timed a write out, so a command shown
+  // then is withdrawn when the time-out response arrives. Held, it would keep
+  // the port busy for a flush of its queue.
   assign write_cmd_valid_o = live_q[issue_q] && appended_q[issue_q] && !passed_q[issue_q]
-      && (!stopped_q || shown_q);
+      && !stopped_q;
   assign write_cmd_o = '{
           queue: queue_q[issue_q],
           page: page_q[issue_q],
@@ -226,15 +242,42 @@ module pbm_write_table
       if (failed_q[head_q]) begin
         free_head = 1'b1;
       end else if (acked_q[head_q]) begin
-        free_head = release_done_i;
+        free_head = release_done_i && !release_drop;
       end else begin
         free_head = claim_done_q[head_q];
       end
     end
   end
 
-  assign release_valid_o = live_q[head_q] && decided_q[head_q] && acked_q[head_q];
-  assign release_index_o = head_q;
+  // Release retained copies
+  // The head record releases its copies once acknowledged. After writes
+  // stop, a flushed queue's records that were never issued can never
+  // retire, so their copies are released out of order, in cycles with no
+  // head release. A release in progress keeps its record until its last
+  // copy is freed.
+  assign head_release = live_q[head_q] && decided_q[head_q] && acked_q[head_q];
+  assign drop_pending = drop_waiting_q != '0;
+  assign drop_index = lowest_record(drop_waiting_q);
+  assign release_drop = release_held_q ? release_drop_q : !head_release;
+  assign release_valid_o = release_held_q || head_release || drop_pending;
+  assign release_index_o = release_held_q ? release_index_q : (head_release ? head_q : drop_index);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_held_q  <= 1'b0;
+      release_drop_q  <= 1'b0;
+      release_index_q <= '0;
+    end else if (clear_i) begin
+      release_held_q <= 1'b0;
+      release_drop_q <= 1'b0;
+    end else begin
+      release_held_q <= release_valid_o && !release_done_i;
+      if (!release_held_q) begin
+        release_drop_q  <= release_drop;
+        release_index_q <= release_index_o;
+      end
+    end
+  end
 
   // Pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,9 +289,7 @@ module pbm_write_table
       resolve_q <= '0;
       count_q   <= '0;
       stopped_q <= 1'b0;
-      shown_q   <= 1'b0;
     end else begin
-      shown_q <= write_cmd_valid_o && !write_cmd_ready_i;
       if (clear_i) begin
         tail_q    <= '0;
         head_q    <= '0;
@@ -275,20 +316,24 @@ module pbm_write_table
   // Record flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q       <= '0;
-      appended_q   <= '0;
-      failed_q     <= '0;
-      passed_q     <= '0;
-      filled_q     <= '0;
-      responded_q  <= '0;
-      error_q      <= '0;
-      claimed_q    <= '0;
-      claim_done_q <= '0;
-      acked_q      <= '0;
-      retired_q    <= '0;
-      decided_q    <= '0;
+      live_q         <= '0;
+      appended_q     <= '0;
+      failed_q       <= '0;
+      passed_q       <= '0;
+      filled_q       <= '0;
+      responded_q    <= '0;
+      error_q        <= '0;
+      claimed_q      <= '0;
+      claim_done_q   <= '0;
+      acked_q        <= '0;
+      retired_q      <= '0;
+      decided_q      <= '0;
+      dropped_q      <= '0;
+      drop_waiting_q <= '0;
     end else if (clear_i) begin
-      live_q <= '0;
+      live_q         <= '0;
+      dropped_q      <= '0;
+      drop_waiting_q <= '0;
     end else begin
       if (alloc) begin
         live_q[tail_q]       <= 1'b1;
@@ -303,6 +348,7 @@ module pbm_write_table
         acked_q[tail_q]      <= 1'b0;
         retired_q[tail_q]    <= 1'b0;
         decided_q[tail_q]    <= 1'b0;
+        dropped_q[tail_q]    <= 1'b0;
       end
       if (append_valid_i) begin
         appended_q[append_index_i] <= append_ok_i;
@@ -337,6 +383,13 @@ module pbm_write_table
       if (free_head) begin
         live_q[head_q] <= 1'b0;
       end
+      if (detach_valid_i) begin
+        dropped_q      <= dropped_q | stranded;
+        drop_waiting_q <= drop_waiting_q | stranded;
+      end
+      if (release_done_i && release_drop) begin
+        drop_waiting_q[release_index_o] <= 1'b0;
+      end
     end
   end
 
@@ -353,17 +406,26 @@ module pbm_write_table
 
   // Flush match
   // After writes stop, a block whose command was never issued will never
-  // finish, so it does not hold a flush back. Its copies stay held until
-  // reset.
+  // finish, so it does not hold a flush back. Unless a claim took it, its
+  // copies are released when the flush detaches the queue. The record
+  // itself stays until reset.
   always_comb begin
     for (int unsigned i = 0; i < WRITE_RECORDS; i++) begin
       queue_match[i] = live_q[i] && queue_q[i] == match_queue_i
           && !(stopped_q && appended_q[i] && !passed_q[i]);
+      stranded[i] = live_q[i] && queue_q[i] == detach_queue_i && stopped_q && appended_q[i]
+          && !passed_q[i] && filled_q[i] && !claimed_q[i] && !dropped_q[i];
+      unfilled[i] = live_q[i] && queue_q[i] == detach_queue_i && stopped_q && appended_q[i]
+          && !passed_q[i] && !filled_q[i] && !claimed_q[i];
     end
   end
 
+  // A record that can never finish and holds no copies counts as gone
+  assign dead = {WRITE_RECORDS{stopped_q}} & ~passed_q
+      & (failed_q | claim_done_q | (dropped_q & ~drop_waiting_q));
+
   assign match_o = |queue_match;
-  assign empty_o = count_q == '0;
+  assign empty_o = (live_q & ~dead) == '0;
   assign filled_o = filled_q;
   assign issued_o = passed_q;
   assign writes_stopped_o = stopped_q;
@@ -407,7 +469,14 @@ module pbm_write_table
       retire_result_valid_i && retire_result_acked_i && claimed_q[retire_result_index_i])
   `PBM_ASSERT_NEVER(free_unfinished_a,
                     free_head && !failed_q[head_q] && claimed_q[head_q] && !claim_done_q[head_q])
+  `PBM_ASSERT_NEVER(release_head_drop_a,
+                    release_done_i && release_drop && release_index_o == head_q && head_release)
+  `PBM_ASSERT_NEVER(drop_unfilled_a, detach_valid_i && unfilled != '0)
+  `PBM_ASSERT_NEVER(claim_dropped_a, claim_valid_i && dropped_q[claim_index_i])
+  `PBM_ASSERT_NEVER(drop_unheld_a, (drop_waiting_q & ~dropped_q) != '0)
   `PBM_ASSERT_NEVER(issue_stalled_ack_a, write_cmd_valid_o && passed_q[issue_q])
-  `PBM_ASSERT_STABLE(write_cmd_stable_a, write_cmd_valid_o, write_cmd_ready_i, write_cmd_o)
+  `PBM_ASSERT(write_cmd_stable_a,
+              write_cmd_valid_o && !write_cmd_ready_i |=> stopped_q || (write_cmd_valid_o && $stable
+              (write_cmd_o)))
 
 endmodule
