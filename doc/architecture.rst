@@ -804,7 +804,9 @@ refuses its requests, the tail writer masks its ready bits and discards its
 grants, and the replenisher leaves it out of the tournament. Second, the sequencer waits
 until every unit reports that nothing is in flight for the queue. Third, a
 one-cycle ``flush_detach`` pulse clears the queue's counts in every unit and
-moves its tail and head lists onto reclaim chains. Fourth, the page allocator
+moves its tail and head lists onto reclaim chains. After a write time-out it also
+releases the retained tail copies of the queue's blocks whose writes were
+never issued. Fourth, the page allocator
 splices the queue's page chain onto the free list with one link write and
 refills its prefetch. The quiet report covers the queue's reads, so none of
 the chain's pages is still being read. Pages the queue released earlier

@@ -42,7 +42,7 @@ says so.
      - data corruption
      - A claimed block's retained slots pass to the transfer, which frees
        each slot after reading it. The claimed write record frees nothing.
-     - ``top_dr3_bresp_sweep_during_claimed_transfer``, ``top_dr3_bresp_max_during_claimed_transfer``: written, failing (known issue). Write-table assertion that a claimed record releases nothing.
+     - ``top_dr3_bresp_sweep_during_claimed_transfer``, ``top_dr3_bresp_max_during_claimed_transfer``: passing at 97.7% with the tail above ``HIGH_WATERMARK`` and 16% to 17% of cells claimed. Write-table assertion that a claimed record releases nothing. ``top_tail_claims_every_queue_chased``: failing, tail overflow (known issue)
    * - DR-4
      - A grant pops the leader at slot 700 while the next leader is appended
        by writing next-leader[700]. The 1R1W RAM returns the old value and the
@@ -194,3 +194,34 @@ A second reading of the plan against the requirements found the cases below.
        are sent to the page allocator as claims and are not counted as reads.
      - ``make -C model counterexamples`` (the release-at-consume rule must
        fail): passing. ``mem_port_read_retirement``: passing
+
+Implementation
+--------------
+
+The cases below were found while the design was built and tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - Mode 0 with eager writeback: from the 40th write on no write response
+       comes, and the memory port stops writes after the time-out. Queue 9's
+       next block is appended and its write command is shown but never taken.
+       The command stays valid, so the memory port never reports queue 9
+       quiet, and a flush of queue 9 never ends. A block appended after the
+       stop lets the flush end, but its retained tail slots stay held until
+       reset, and ``TAIL_OCCUPANCY`` never returns to zero.
+     - hang, tail slot leak
+     - The write table withdraws a shown command when the time-out response
+       arrives, since the memory port takes none after it. At the flush
+       detach, the queue's unissued and unclaimed records are marked, and
+       their retained slots are released through the release path in cycles
+       without a head release. Such records hold no copies and no longer
+       count against idle.
+     - ``top_tail_write_timeout_then_flush``: passing

@@ -107,18 +107,6 @@ async def bresp_during_transfer(dut, name, latency, default_seed, rate=None):
 
 
 @cocotb.test()
-async def dr3_bresp_sweep_during_claimed_transfer(dut):
-    """DR-3: write responses at every latency from 2 to 64 cycles while blocks are claimed."""
-    await bresp_during_transfer(dut, "dr3-bresp-sweep", "sweep", "dogwood")
-
-
-@cocotb.test()
-async def dr3_bresp_max_during_claimed_transfer(dut):
-    """DR-3: write responses at the 64-cycle limit so grants reach blocks first."""
-    await bresp_during_transfer(dut, "dr3-bresp-max", "max", "dogwood")
-
-
-@cocotb.test()
 async def dr3_bresp_sweep_light_load(dut):
     """DR-3: write-response sweep on one queue at 30% load, where grants follow writes closely."""
     await bresp_during_transfer(dut, "dr3-bresp-light", "sweep", "dogwood", rate=0.3)

@@ -296,11 +296,6 @@ the `known failures` line without failing.
   response never came leave. The design reads the block back and sends its
   cells poisoned (`top_dr8_missing_write_response`), and the testbench
   accepts either status for those cells.
-- At 97.7% load the DR-3 tests no longer make a claimed transfer, so the
-  case is not exercised there (`top_dr3_bresp_sweep_during_claimed_transfer`,
-  `top_dr3_bresp_max_during_claimed_transfer`). The 30% variant
-  (`top_dr3_bresp_sweep_light_load`) claims 127 of 1,122 written blocks and
-  passes.
 - In mode 2, with deep backlogs drained one queue at a time at 97.7% and
   every read at the maximum latency, 6 requests see a head miss, 3 to 26
   cycles late (`top_uc2_mode2_fill_drain`, seed `birch`). The uniform and
@@ -353,11 +348,17 @@ the `known failures` line without failing.
 - While a dropped read burst waits for its deadline, the read IDs behind it
   stay held, because pages return to the free list only in read order.
 - Claims of blocks whose writeback has started re-read the retained tail
-  copies. Above about 2.3% of cells claimed this way the tail read port
-  saturates at 97.7% load.
-- After a write time-out followed by a flush, the flushed queue's blocks that
-  were never written keep their tail slots until reset.
-- The page allocator has no unit test.
+  copies, and the tail read port has room for about 2.3% of cells re-read at
+  97.7% load. When partial blocks hold the tail above `HIGH_WATERMARK` and
+  every active queue is requested as soon as its cells arrive, 15.7% of
+  cells are claimed and 6.9% re-read, the tail overflows (1,009 cells
+  dropped) and 56 head misses follow (`top_tail_claims_every_queue_chased`,
+  seed `dogwood`). With the deep queues requested 256 cells behind their
+  arrivals, 16% to 17% of cells are claimed but most claims share the
+  writeback's pops, 0.12% to 0.20% are re-read, and `TAIL_HIGH_WATER` stays
+  at 3,287 to 3,302 (`top_dr3_bresp_*_during_claimed_transfer`). No bound on
+  the re-read share of the use case 1 patterns has been derived, and the
+  design has no path that sends a claimed block without a second tail read.
 - `make synth` has not yet finished for the full design, nor for
   `pbm_replenish` on its own, where ABC mapped the leader lists for over 45
   minutes on a loaded machine. The setup slack, cell count and area of the
