@@ -760,9 +760,20 @@ allocations for waits, which are not derived from a worst case.
      - 147
      - 56
 
-The sum is 203 cycles against L = 208, which leaves 5 cycles unallocated. No
-test measures this path directly. A late landing shows as a head miss, which
-the testbench counts.
+The sum is 203 cycles against L = 208, which leaves 5 cycles unallocated.
+
+The simulation-only checker ``pbm_cover_checker`` in ``pbm_top`` measures the
+path in every top-level run in the lookahead modes. It stamps each grant with
+the advance cycle of the request event that ended its decision period, and a
+cell committed after its grant with the advance cycle of its commit. A
+transferred cell is measured as it is appended and a block cell as it lands.
+The checker keeps the largest figure in ``worst_q`` and the number of cells
+over L in ``over_q``, and the testbench logs both at the end of every run.
+It stops measuring at a read time-out, a contract violation, or a late
+response more than 257 cycles after reset, because the memory has then
+broken its contract. The assertion ``latency_cover_a`` (no cell over L) is
+compiled only with ``PBM_CHECK_LATENCY_COVER`` defined, because the design
+as built exceeds L (see the README, Known issues).
 
 **Low-latency path.** In mode 2 the path from a grant to TVALID is longer
 than the request-to-cell delay of 136 cycles (D = 132 plus the 4-cycle egress

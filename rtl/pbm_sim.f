@@ -3,6 +3,7 @@ rtl/pbm_pkg.sv
 rtl/pbm_ram_1r1w.sv
 rtl/pbm_fifo.sv
 rtl/pbm_append_buffer.sv
+rtl/pbm_cover_checker.sv
 rtl/pbm_find_first.sv
 rtl/pbm_flush_seq.sv
 rtl/pbm_head_cells.sv

@@ -428,4 +428,35 @@ module pbm_top
       .idle_o           (idle.head_egress)
   );
 
+`ifndef SYNTHESIS
+  pbm_cover_checker u_cover_checker (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .policy_i            (cfg.mode_cfg.policy),
+      .block_cells_i       (cfg.mode_cfg.block_cells),
+      .block_shift_i       (cfg.mode_cfg.block_shift),
+      .clear_i             (clear),
+      .request_valid_i     (request_valid),
+      .commit_valid_i      (commit_valid),
+      .commit_queue_i      (commit.queue),
+      .grant_valid_i       (grant_valid),
+      .grant_queue_i       (grant_queue),
+      .append_valid_i      (append_valid),
+      .append_ready_i      (append_ready),
+      .append_kind_i       (append.kind),
+      .append_queue_i      (append.queue),
+      .read_cmd_valid_i    (read_cmd_valid),
+      .read_cmd_ready_i    (read_cmd_ready),
+      .read_cmd_queue_i    (read_cmd.queue),
+      .read_cmd_slots_i    (read_cmd.slots),
+      .landing_valid_i     (landing_valid),
+      .landing_slot_i      (landing.slot),
+      .flush_queue_i       (flush.queue),
+      .flush_detach_i      (flush_detach),
+      .read_timeout_i      (memory_events.read_timeout),
+      .contract_violation_i(memory_events.contract_violation),
+      .late_response_i     (memory_events.late_response)
+  );
+`endif
+
 endmodule
