@@ -93,6 +93,8 @@ def in_copy(copy, command, mounted):
     # Mount the copy over the tree's own RTL and build folders in a private
     # namespace. The generated C++ then names the same paths as the
     # unmutated build, and ccache reuses every object the fault leaves alone.
+    # A clean tree has no build folder yet, and a bind mount needs its target.
+    TESTS.mkdir(parents=True, exist_ok=True)
     script = (f'mount --bind "{copy / "rtl"}" "{RTL}" && '
               f'mount --bind "{copy / "tests"}" "{TESTS}" && exec "$@"')
     return ["unshare", "--mount", "--propagation", "private", "sh", "-c", script, "sh"] + command, ROOT
