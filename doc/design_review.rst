@@ -225,3 +225,12 @@ The cases below were found while the design was built and tested.
        without a head release. Such records hold no copies and no longer
        count against idle.
      - ``top_tail_write_timeout_then_flush``: passing
+   * - DR-20
+     - Mode 0 with the lazy threshold at 0: one block of each of 12 queues is
+       written to DRAM and no request follows. The tail is empty and no AXI
+       transaction is outstanding, so ``STATUS`` reports idle and a ``MODE``
+       write is accepted. The clear then drops the 96 cells held in DRAM.
+     - data loss
+     - The page allocator reports idle only while no page is in use or
+       waiting for release, so cells in DRAM keep the block busy.
+     - ``top_mode_write_refused_with_cells_in_dram``

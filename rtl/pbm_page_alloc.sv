@@ -651,8 +651,11 @@ module pbm_page_alloc
   assign pages_exhausted_o = exhausted_q;
 
   // Report idle
+  // A page in use or waiting for release holds cells or reads in DRAM, so
+  // the block is not idle while one is out.
   assign idle_o = !lookup_q.valid && !update_q.valid && !init_valid_q && !rsp_valid_q
-      && !refill_pending_q && !release_valid && (splice_q == SPLICE_IDLE) && flush_idle;
+      && !refill_pending_q && !release_valid && (splice_q == SPLICE_IDLE) && flush_idle
+      && (in_use_q == '0) && (release_count == '0);
 
   // Unused configuration and idle flags
   pbm_cfg_t unused_cfg;

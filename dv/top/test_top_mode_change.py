@@ -6,10 +6,11 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from pbm_env import (COUNTER_ADDRESS, REG_ERROR_STATUS, REG_FLUSH, REG_FREE_PAGES,
-                     REG_HEAD_OCCUPANCY, REG_MODE, REG_QUEUE_OCCUPANCY, REG_STATUS,
-                     REG_TAIL_OCCUPANCY, PbmEnv, TestFailure, seed_name)
+                     REG_HEAD_OCCUPANCY, REG_HIGH_WATERMARK, REG_LAZY_THRESHOLD, REG_MODE,
+                     REG_QUEUE_OCCUPANCY, REG_STATUS, REG_TAIL_OCCUPANCY, PbmEnv, TestFailure,
+                     seed_name)
 from pbm_model import MODES, PAGE_COUNT
-from pbm_traffic import LINE_RATE, Phases, Scripted, Uniform
+from pbm_traffic import LINE_RATE, Directed, Phases, Scripted, Uniform
 
 # Register fields, from the specification
 STATUS_IDLE = 1 << 0
@@ -360,4 +361,42 @@ async def mode_change_after_credit(dut):
     # The queue and its neighbours run at line rate in the new mode
     await run_phase(env, 1, switch=False)
     env.model.mode = widest_bounds(env, (0, 1))
+    await env.check_end()
+
+
+@cocotb.test()
+async def mode_write_refused_with_cells_in_dram(dut):
+    """A MODE write while every buffered cell sits in DRAM is refused."""
+    env = PbmEnv(dut, seed_name("mode-write-dram", "hazel"), mode=0)
+    await env.start()
+    await env.write_register(REG_LAZY_THRESHOLD, 0)
+    await env.write_register(REG_HIGH_WATERMARK, 0)
+    traffic = Directed(rng=env.rng)
+    env.traffic = traffic
+    block = MODES[0].block
+
+    # Write one block of each of 12 queues to DRAM, with no request for them
+    cycle = env.cycle + 10
+    for queue in range(40, 52):
+        cycle = traffic.add_cells(cycle, queue, block)
+    while env.cycle < cycle + 400:
+        await env.wait_cycles(1)
+    tail = await env.read_register(REG_TAIL_OCCUPANCY)
+    free = await env.read_register(REG_FREE_PAGES)
+    status = await env.read_register(REG_STATUS)
+    env.log.info(f"[{env.seed}] blocks in DRAM: TAIL_OCCUPANCY {tail}, FREE_PAGES {free}, "
+                 f"STATUS 0x{status:x}, {env.shim.counts['write_bursts']} blocks written")
+    if free == PAGE_COUNT:
+        env.problem(env.cycle, None, "pages in use with the blocks in DRAM", f"FREE_PAGES {free}")
+    if status & STATUS_IDLE:
+        env.problem(env.cycle, None, "STATUS idle low with cells in DRAM", f"0x{status:x}")
+
+    # The write must leave the mode and the cells alone
+    await env.write_register(REG_MODE, 1)
+    await expect_refused(env, "write with cells in DRAM", 0, 0)
+    cycle = env.cycle + 10
+    for queue in range(40, 52):
+        cycle = traffic.add_requests(cycle, queue, block)
+    traffic.draining = True
+    await env.drain()
     await env.check_end()
