@@ -234,3 +234,21 @@ The cases below were found while the design was built and tested.
      - The page allocator reports idle only while no page is in use or
        waiting for release, so cells in DRAM keep the block busy.
      - ``top_mode_write_refused_with_cells_in_dram``
+   * - DR-21
+     - Mode 0, a reset in mid-traffic and 2,000 cycles of refill: most grants
+       give credit while writeback runs above the lazy threshold. The tail
+       read port serves writeback and transfers in one ordered job queue and
+       is busy in 96% to 98% of cycles, the append ring fills with transfer
+       cells waiting for their reads, and a picked transfer that finds no
+       room is dropped and picked again much later. Queue 329 is granted at
+       cycle 15,632 and its transfer starts at 17,108, and its requests miss.
+       Mode 1 with alternating read and transfer phases at the maximum
+       memory latency misses the same way.
+     - head miss
+     - Not fixed. Writeback picks are to wait while transfer reads are
+       outstanding, since writeback has only to keep pace with arrivals over
+       time. A trial of that rule removed the misses of the mid-traffic
+       reset tests and has not been run against the rest of the suite.
+     - ``top_reset_mid_traffic_mode0``, ``_mode2``,
+       ``top_reset_replayed_responses``, ``top_reset_random_point_mode0``,
+       ``top_dr2_read_transfer_phases_mode1``: failing (known issues)

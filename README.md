@@ -117,7 +117,7 @@ reordering random within the contract).
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 96,462 design signals changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run; 32,768 instead of 8 with `PAGE_LIMIT` at 8 (see Known issues) | `make test` (`top_memory_*_errors`, `top_write_errors_around_claims`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
-| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions: every run into mode 0 or 1 passes (order, no miss, fixed delay); the two line-rate runs into mode 2 showed 8 head misses each before the mode-2 changes to the grant path and transfers, and have not been run since; they pass at 30% load | `make test` (`top_mode_change_*`) |
+| Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm²; the read mux of a 4,096 x 1,040 `pbm_ram_1r1w` (544 macros) +1,232 ps to its output | `make synth`, with `SYNTH_TOP=pbm_tournament`, `SYNTH_TOP=pbm_find_first` and `SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 11 killed by their tests, 2 waived as equivalent, 17 without a killing test yet (see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
@@ -263,20 +263,23 @@ Every item below is open. Each failing test stays in the suite, marked in its
 `tests.toml` as a known failure with its reason, so `make test` reports it on
 the `known failures` line without failing.
 
-- With reads and transfers in alternating phases at the maximum memory
-  latency, mode 1 shows 6 head misses (`top_dr2_read_transfer_phases_mode1`).
-  Mode 0 passes. Not yet diagnosed.
-- A reset in mid-traffic is followed by one or two head misses several
-  thousand cycles later (`top_reset_mid_traffic_mode0`, `_mode2`, which runs
-  mode 0 after the reset, `top_reset_replayed_responses` and
-  `top_reset_random_point_mode0`). In the last, a 12-cycle reset at cycle
-  3,976 (seed `sorrel`) is followed by one head miss at cycle 14,884 that
-  holds `deq_ready_o` low for 474 cycles. Not yet diagnosed.
-- After a reset and mode 0 traffic, `top_reset_random_point_mode2` (seed
-  `sorrel`) switches to mode 2 and ended with `HEAD_HIGH_WATER` at 1,961
-  against the former mode-2 bound of 1,717. A mode change does not clear the
-  mark, so the mode 0 traffic before the switch may have set it. The bound
-  is now 2,888, and the test has not been run against it.
+- Head misses remain in traffic that the specification allows: with reads
+  and transfers in alternating phases at the maximum memory latency in mode 1
+  (`top_dr2_read_transfer_phases_mode1`), and one or two misses several
+  thousand cycles after a reset in mid-traffic (`top_reset_mid_traffic_mode0`,
+  `_mode2`, which runs mode 0 after the reset, `top_reset_replayed_responses`
+  and `top_reset_random_point_mode0`). Traces of all four show one cause. The
+  tail read port serves writeback and transfers through one ordered job
+  queue and is busy in 96% to 98% of cycles. Transfers get half to three
+  quarters of it, the append ring fills with transfer cells waiting for
+  their reads, and a picked transfer that finds no room is dropped and only
+  picked again much later. The cells of a credit grant then reach the head
+  400 to 1,500 cycles after the grant (queue 329 is granted at cycle 15,632
+  and its transfer starts at 17,108). The reset tests refill for only 2,000
+  cycles, so most grants give credit while writeback runs above the lazy
+  threshold. Holding writeback picks back while transfer reads are
+  outstanding removed the misses of the two mid-traffic reset tests in a
+  trial run, but it has not been run against the rest of the suite.
 - No test reads a counter in the cycle it increments. The collision rule
   follows from the read being sampled in the setup cycle, and is not checked.
 - With `PAGE_LIMIT` at 8 the block keeps at most 8 pages in use but takes new
@@ -318,13 +321,29 @@ the `known failures` line without failing.
   10 cycles from a grant to its read command were not shortened.
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
-  DR-12, DR-15 and DR-16 runs. The mode 2 phases of
-  `top_mode_change_all_transitions` stay marked as failing and have not
-  been run since these changes.
-- The latency cover L = 208 is a budget. No test measures the time from a
-  scheduler decision to the landing that egress sees, and the head bound
-  Q(b-1) + b + L is an argument, not a proof. In mode 1 the measured head
-  high water came within 36 cells of it.
+  DR-12, DR-15 and DR-16 runs.
+- `top_random_initial_state_mode1` with seed `myrtle` passed before the
+  latest changes to the tail writer, egress and lookahead and now shows one
+  head miss: output 1,261 of queue 138 is due at cycle 6,444 and leaves at
+  6,502, with `deq_ready_o` low for 59 cycles. The seed runs as its own
+  entry, `top_random_initial_state_mode1_myrtle`, marked as a known failure.
+  The change that brought it has not been found yet; the latency cover of
+  this run is 2,526 advance cycles, and it is likely the same cause as the
+  misses above.
+- The latency cover L = 208 is exceeded. The simulation-only checker
+  `pbm_cover_checker` measures, for every cell of a grant, the advance
+  cycles from the decision to the cell being visible to egress, and every
+  top-level run in modes 0 and 1 logs the largest figure (`make test`, the
+  `latency cover:` line). The use case 1 runs reach 135 to 193 in mode 0 and
+  158 to 320 in mode 1 (`top_uc1_mode1_fill_drain`, with no head miss), the
+  DR-10 fill-and-drain runs 204 and 664, and the runs that start from random
+  state, from a reset in mid-traffic or with alternating read and transfer
+  phases 1,555 to 4,519. The checker stamps each grant with the latest
+  decision period, which is right only if every decision completes within b
+  advance cycles, and how much of the excess is real has not been
+  established. The concurrent assertion on the budget is compiled only with
+  `PBM_CHECK_LATENCY_COVER` defined until then. The head bound
+  Q(b-1) + b + L is an argument, not a proof.
 - All 30 mutants are drawn, but 17 have no killing test yet. M23 (tail
   writer credit event) survives `top_corner_requestable_boundary_mode0`,
   `top_smoke_mode0_backpressure`, `top_writeback_under_credit`,
@@ -334,12 +353,10 @@ the `known failures` line without failing.
   and the three `top_registers_*` tests, none of which flushes a queue. Both
   need a test that kills them. M14 to M22 and M26 to M31 have not been run
   yet. The
-  waivers of M03 and M04 rest on reasoning, not yet on eqy. The wall time of
-  a complete `make mutants` has not been measured. With every core shared by
-  several builds, one top-level mutant build took about 35 minutes with the
-  precompiled header, and the ccache reuse that removes most of it has been
-  measured on the replenisher testbench only (18 of 18 objects reused, 20 s
-  against 250 s). There are no coverage or formal targets yet.
+  waivers of M03 and M04 rest on reasoning, not yet on eqy. On an 8-core
+  machine shared with two other builds, `make mutants` ran the 13 rows that
+  have a test in 550 s, the unmutated build included. There are no coverage
+  or formal targets yet.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
