@@ -25,7 +25,7 @@ says so.
      - Time counts advance cycles. Idle and refused entries are requests of a
        phantom queue that takes part in ECQF and whose wins grant nothing.
        D = (Q+1)(b-1) + 1 + L.
-     - ``top_dr1_tready_pause_mode0`` and ``_mode1``, ``top_uc1_*``: written, failing (known issue)
+     - ``top_dr1_tready_pause_mode0`` and ``_mode1``, ``top_uc1_*``: passing
    * - DR-2
      - Mode 0: 16 read grants then 16 transfer grants. The reads land at 128
        cycles while the transfers run, so 256 head writes are due in 128
@@ -34,7 +34,7 @@ says so.
      - Head cell RAM in two halves by slot parity. A transfer takes its slot
        in the half that no landing writes in that cycle, and RREADY stays
        high.
-     - ``top_dr2_read_transfer_phases_mode0`` and ``_mode1``: written, failing (known issue)
+     - ``top_dr2_read_transfer_phases_mode0``: passing. ``_mode1``: failing, head misses (DR-21, known issue)
    * - DR-3
      - A block is written, granted before its BRESP, and transferred from the
        retained copies. The BRESP arrives during the transfer and frees the
