@@ -69,13 +69,13 @@ says so.
      - A mode write needs the block idle and no cell or request offered in
        that cycle. An accepted switch holds TREADY and ``deq_ready_o`` low
        while every per-queue value is cleared.
-     - ``replenish_mode_switch``, ``top_mode_change_after_credit``, ``top_mode_write_with_offers``, ``top_mode_write_refused_while_busy``, ``top_mode_change_lookahead``, ``top_mode_change_all_transitions_light_mode2``: passing. ``top_mode_change_all_transitions``: written, failing in its mode 2 phases (known issue)
+     - ``replenish_mode_switch``, ``top_mode_change_after_credit``, ``top_mode_write_with_offers``, ``top_mode_write_refused_while_busy``, ``top_mode_change_lookahead``, ``top_mode_change_all_transitions_light_mode2``, ``top_mode_change_all_transitions``: passing
    * - DR-7
      - A paused egress keeps granting (same root as DR-1).
      - missed target
      - As DR-1. A reservation also waits while fewer than b head slots are
        free, and an assertion checks that this never happens.
-     - ``top_dr1_*``: written, failing (known issue). Head egress assertion that a reservation never waits
+     - ``top_dr1_*``: passing. Head egress assertion that a reservation never waits
    * - DR-8
      - A lost or short read burst stalls egress forever. A response from
        before a reset is matched to a new write.
@@ -103,7 +103,7 @@ says so.
      - missed target
      - Per-cell and per-request counters are flops or split counter pairs.
        RAM pipelines hold block-rate state only.
-     - ``top_dr10_fill_drain_limits_mode0`` and ``_mode1``: written, failing (known issue)
+     - ``top_dr10_fill_drain_limits_mode0`` and ``_mode1``: passing
    * - DR-11
      - A 512-key tournament cannot decide every 4 cycles at 400 MHz (about
        1.0 ns per compare level gives 5 stages plus the key update).
