@@ -269,6 +269,22 @@ class PbmEnv:
     async def _apb_write_now(self, address, value):
         dut = self.dut
         await RisingEdge(dut.clk)
+        await self.apb_write_phases(address, value)
+        done = self.sim_cycle()
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        return done
+
+    async def apb_write_phases(self, address, value, in_access=None, max_waits=None):
+        """Drive the setup and access phases of one APB write, from the current cycle.
+
+        The caller holds apb_lock, starts in the cycle meant for the setup
+        phase, and lowers PSEL or starts the next transfer itself. in_access
+        is called at the start of the access phase. Return (access cycle,
+        wait states); the transfer is left open once max_waits is exceeded.
+        """
+        dut = self.dut
         dut.apb_psel.value = 1
         dut.apb_penable.value = 0
         dut.apb_pwrite.value = 1
@@ -277,15 +293,17 @@ class PbmEnv:
         dut.apb_pstrb.value = 0xF
         await RisingEdge(dut.clk)
         dut.apb_penable.value = 1
+        if in_access is not None:
+            in_access()
+        access = self.sim_cycle()
+        waits = 0
         while True:
             await RisingEdge(dut.clk)
             if int(dut.apb_pready.value):
-                break
-        done = self.sim_cycle()
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
-        dut.apb_pwrite.value = 0
-        return done
+                return access, waits
+            waits += 1
+            if max_waits is not None and waits > max_waits:
+                return access, waits
 
     async def flush_queue(self, queue, traffic=None, probes=3, timeout=20000):
         """Flush a queue, probe it while the flush runs, and wait for the end.

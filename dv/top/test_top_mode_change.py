@@ -168,25 +168,23 @@ async def apb_writes(env, writes, cell=None, request=None):
     """Back-to-back APB writes, with a cell or a request offered in the access
     cycle of the first one only. Return the access cycle of each write."""
     dut = env.dut
+
+    # Offer in the access cycle of the first write
+    def offers():
+        if cell is not None:
+            offer_cell(env, cell)
+        if request is not None:
+            offer_request(env, request)
+
     cycles = []
     async with env.apb_lock:
         await RisingEdge(dut.clk)
         for index, (address, value) in enumerate(writes):
-            dut.apb_psel.value = 1
-            dut.apb_penable.value = 0
-            dut.apb_pwrite.value = 1
-            dut.apb_paddr.value = address
-            dut.apb_pwdata.value = value
-            dut.apb_pstrb.value = 0xF
-            await RisingEdge(dut.clk)
-            dut.apb_penable.value = 1
-            if index == 0 and cell is not None:
-                offer_cell(env, cell)
-            if index == 0 and request is not None:
-                offer_request(env, request)
-            cycles.append(env.sim_cycle())
-            await RisingEdge(dut.clk)
-            if not int(dut.apb_pready.value):
+            access, waits = await env.apb_write_phases(address, value,
+                                                       in_access=offers if index == 0 else None,
+                                                       max_waits=0)
+            cycles.append(access)
+            if waits:
                 raise TestFailure(f"[{env.seed}] write to 0x{address:03x} took a wait state")
         dut.apb_psel.value = 0
         dut.apb_penable.value = 0
