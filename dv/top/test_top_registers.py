@@ -1,9 +1,10 @@
 """Registers through APB at the offsets of the C header, against the specification."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from pbm_env import PbmEnv, TestFailure, seed_name
+from pbm_model import REGION_BYTES
 from pbm_regs_map import read_header
 from pbm_traffic import Phases, Scripted, Uniform
 
@@ -12,6 +13,17 @@ APB_WORDS = 1024
 OCCUPANCY_WAITS = 2
 WAIT_LIMIT = 16
 LIMIT_LATENCY = 3
+MODE_HOLD_CYCLES = 5
+
+# Event cycles around the setup cycle of a counter read, and the counters they move
+COLLISION_OFFSETS = range(-3, 3)
+COLLISION_COUNTERS = (("CELLS_ACCEPTED", "cells_accepted"), ("DROP_INVALID", "drop_invalid"),
+                      ("REQUESTS_ACCEPTED", "requests_accepted"),
+                      ("REFUSED_INVALID", "refused_invalid"))
+INVALID_QUEUE_MODE2 = 100
+
+# Region 421 of 512, so that every DRAM address has high bits set
+DRAM_BASE_REGION = 0x1A5
 
 REGISTERS = {name[len("PBM_REG_"):]: value for name, value in HEADER.items()
              if name.startswith("PBM_REG_") and name != "PBM_REG_QUEUE_OCCUPANCY_BASE"
@@ -333,4 +345,189 @@ async def registers_occupancy(dut):
     await env.drain()
     expect(env, "TAIL_HIGH_WATER at least the first cells", 1,
            int(await apb.read(REGISTERS["TAIL_HIGH_WATER"]) >= total))
+    await env.check_end()
+
+
+async def in_cycle(env, cycle):
+    """Wait for the middle of a cycle, so that what is driven now is sampled at its end."""
+    while True:
+        await FallingEdge(env.dut.clk)
+        now = env.sim_cycle()
+        if now >= cycle:
+            break
+    if now != cycle or env.cycle != cycle - 1:
+        raise TestFailure(f"[{env.seed}] cycle {cycle} wanted, in cycle {now} "
+                          f"(testbench cycle {env.cycle + 1})")
+
+
+async def offer_both(env, cycle, queue):
+    """Offer one cell and one request for queue in the given cycle only."""
+    dut = env.dut
+    await in_cycle(env, cycle)
+    env.cell = env.make_cell(queue)
+    dut.s_axis_tdata.value = env.cell[3]
+    dut.s_axis_tdest.value = queue
+    dut.s_axis_tuser.value = env.cell[2]
+    dut.s_axis_tvalid.value = 1
+    env.s_valid = True
+    dut.deq_queue.value = queue
+    dut.deq_valid.value = 1
+    env.deq_queue = queue
+    env.deq_valid = True
+
+
+async def transfer_in(env, address, setup, value=None):
+    """APB read, or write of value, whose setup phase is the given cycle.
+
+    Return (read data, wait states).
+    """
+    dut = env.dut
+    await in_cycle(env, setup)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = int(value is not None)
+    dut.apb_paddr.value = address
+    dut.apb_pwdata.value = value or 0
+    dut.apb_pstrb.value = 0 if value is None else 0xF
+    await in_cycle(env, setup + 1)
+    dut.apb_penable.value = 1
+    waits = 0
+    while True:
+        await ReadOnly()
+        if int(dut.apb_pready.value):
+            data = int(dut.apb_prdata.value)
+            break
+        waits += 1
+        if waits > WAIT_LIMIT:
+            raise TestFailure(f"[{env.seed}] no PREADY for 0x{address:03x}")
+        await FallingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    return data, waits
+
+
+async def status_after_write(env, address, value, offset):
+    """Write a register, then read STATUS with its setup phase offset cycles after
+    the write's access cycle. Return STATUS."""
+    async with env.apb_lock:
+        await env.wait_cycles(4)
+        access = env.cycle + 8
+        await transfer_in(env, address, access - 1, value)
+        status, _ = await transfer_in(env, REGISTERS["STATUS"], access + offset)
+    return access, status
+
+
+@cocotb.test()
+async def registers_counter_read_collision(dut):
+    """Counter reads with the counted event before, in and after the setup and access cycles."""
+    env, apb = await start(dut, "registers-collision")
+    await env.set_mode(2)
+    queue = INVALID_QUEUE_MODE2
+    checked = 0
+    for name, key in COLLISION_COUNTERS:
+        address = HEADER[f"PBM_REG_{name}"]
+        for offset in COLLISION_OFFSETS:
+            async with env.apb_lock:
+                await env.wait_cycles(4)
+                before = env.model.counts[key]
+                setup = env.cycle + 8
+                event = setup + offset
+                cocotb.start_soon(offer_both(env, event, queue))
+                value, waits = await transfer_in(env, address, setup)
+
+            # Only an event before the setup cycle is included
+            want = before + (1 if event < setup else 0)
+            checked += 1
+            if value != want or waits:
+                env.problem(env.cycle, queue, f"{name} {want} with its event in cycle {event} and "
+                            f"the setup phase in cycle {setup}, no wait state",
+                            f"{value}, {waits} waits")
+            await env.wait_cycles(8)
+            after = await apb.read(address)
+            if after != env.model.counts[key]:
+                env.problem(env.cycle, queue, f"{name} {env.model.counts[key]} after the event",
+                            f"{after}")
+    env.log.info(f"[{env.seed}] {checked} counter reads around their events")
+    await env.wait_cycles(2 * env.model.mode.cell_delay)
+    await env.check_end()
+
+
+@cocotb.test()
+async def registers_status_timing(dut):
+    """STATUS bits 1, 2 and 3 in the cycles the specification gives after MODE, FLUSH and PAGE_LIMIT writes."""
+    env, apb = await start(dut, "registers-status-timing")
+    mode_change = HEADER["PBM_STATUS_MODE_CHANGE"]
+    flush_active = HEADER["PBM_STATUS_FLUSH_ACTIVE"]
+    exhausted = HEADER["PBM_STATUS_PAGES_EXHAUSTED"]
+    idle = HEADER["PBM_STATUS_IDLE"]
+
+    # A MODE write of the current mode holds bit 1 for 5 cycles from the next one
+    env.allow_stall = True
+    for offset in range(1, MODE_HOLD_CYCLES + 2):
+        access, status = await status_after_write(env, REGISTERS["MODE"], 0, offset)
+        want = offset <= MODE_HOLD_CYCLES
+        if bool(status & mode_change) != want:
+            env.problem(env.cycle, None, f"STATUS mode change {int(want)} read {offset} cycles "
+                        f"after the MODE write in cycle {access}", f"STATUS 0x{status:x}")
+        await env.wait_cycles(8)
+    env.allow_stall = False
+    env.ready_run = 0
+
+    # A flush start shows in bit 2, and clears idle, from the next cycle
+    queue = 9
+    access, status = await status_after_write(env, REGISTERS["FLUSH"],
+                                              HEADER["PBM_FLUSH_START"] | queue, 1)
+    env.arm_flush(queue, access + 1)
+    if not status & flush_active or status & idle:
+        env.problem(env.cycle, queue, f"STATUS flush active and not idle in cycle {access + 1}",
+                    f"STATUS 0x{status:x}")
+    while await apb.read(REGISTERS["FLUSH"]) >> 31:
+        await env.wait_cycles(8)
+    env.flushes += 1
+    env.model.end_flush(queue)
+    status = await apb.read(REGISTERS["STATUS"])
+    if status & flush_active or not status & idle:
+        env.problem(env.cycle, queue, "STATUS idle and no flush after the flush", f"0x{status:x}")
+
+    # Bit 3 follows PAGE_LIMIT from the third cycle after the access cycle, both ways
+    for limit, before, after in ((0, 0, exhausted), (HEADER["PBM_PAGE_LIMIT_RESET"], exhausted, 0)):
+        for offset, want in ((LIMIT_LATENCY - 1, before), (LIMIT_LATENCY, after)):
+            access, status = await status_after_write(env, REGISTERS["PAGE_LIMIT"], limit, offset)
+            if status & exhausted != want:
+                env.problem(env.cycle, None, f"STATUS pages exhausted {int(bool(want))} read "
+                            f"{offset} cycles after PAGE_LIMIT {limit} in cycle {access}",
+                            f"STATUS 0x{status:x}")
+    await env.wait_cycles(8)
+    await apb.write(REGISTERS["ERROR_STATUS"], HEADER["PBM_ERROR_MASK"])
+    expect(env, "ERROR_STATUS at the end", 0, await apb.read(REGISTERS["ERROR_STATUS"]))
+    await env.check_end()
+
+
+@cocotb.test()
+async def registers_dram_base(dut):
+    """DRAM_BASE places every AW and AR in its 2 GiB region, and cells come back intact."""
+    env, apb = await start(dut, "registers-dram-base")
+    await apb.write(REGISTERS["DRAM_BASE"], DRAM_BASE_REGION)
+    env.shim.configure(env.model.mode, dram_base=DRAM_BASE_REGION)
+    await apb.write(REGISTERS["LAZY_THRESHOLD"], 0)
+    await apb.write(REGISTERS["HIGH_WATERMARK"], 0)
+
+    # Sixteen queues, so that blocks fill and are written back
+    traffic = Phases(Uniform(16, env.rng, rate_in=0.5, rate_out=0.5), 2_000, 4_000)
+    await env.run(traffic, until=lambda: traffic.arrivals_done(env.cycle), timeout=6_010)
+    env.traffic = traffic
+    await env.drain()
+    counts = env.shim.counts
+    regions = {address // REGION_BYTES for _, _, _, address in env.shim.write_events}
+    regions |= {address // REGION_BYTES for _, _, address in env.shim.read_events}
+    env.log.info(f"[{env.seed}] {counts['write_bursts']} writes and {counts['read_bursts']} reads, "
+                 f"regions {sorted(regions)}")
+    if not counts["write_bursts"] or not counts["read_bursts"]:
+        env.problem(env.cycle, None, "blocks written to and read from DRAM",
+                    f"{counts['write_bursts']} writes, {counts['read_bursts']} reads")
+    if regions - {DRAM_BASE_REGION}:
+        env.problem(env.cycle, None, f"every address in region {DRAM_BASE_REGION}",
+                    f"regions {sorted(regions)}")
     await env.check_end()

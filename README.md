@@ -280,8 +280,16 @@ the `known failures` line without failing.
   threshold. Holding writeback picks back while transfer reads are
   outstanding removed the misses of the two mid-traffic reset tests in a
   trial run, but it has not been run against the rest of the suite.
-- No test reads a counter in the cycle it increments. The collision rule
-  follows from the read being sampled in the setup cycle, and is not checked.
+- A counter read does not include every event before its setup cycle
+  (`top_registers_counter_read_collision`, seed `rowan`, mode 2, queue 100).
+  A cell accepted in the cycle before the setup cycle is missing from
+  `CELLS_ACCEPTED` (event in cycle 87, setup in cycle 88, 2 read instead of
+  3), and `DROP_INVALID`, `REQUESTS_ACCEPTED` and `REFUSED_INVALID` miss
+  events of the two cycles before the setup cycle. Events in the setup and
+  access cycles are not included, as specified. The specification gives the
+  value held at the start of the setup cycle and does not state how long
+  an event takes to reach its counter, so the test reads it as including
+  every earlier event.
 - With `PAGE_LIMIT` at 8 the block keeps at most 8 pages in use but takes new
   page numbers from the never-used counter, so its AWs name pages 8 to 13,
   and `FREE_PAGES` reads 32,768 after draining instead of 8
