@@ -87,7 +87,8 @@ class PbmEnv:
         self.cycle = 0
         self.traffic = None
         self.available = Availability(MODES[mode].queues)
-        self.scoreboard = Scoreboard(self.model, poison_oracle=self.poison_oracle)
+        self.scoreboard = Scoreboard(self.model, poison_oracle=self.poison_oracle,
+                                     poison_payloads=self.poisoned_payloads)
         self.problems = []
         self.stall_cycles = 0
         self.first_stall = None
@@ -381,6 +382,9 @@ class PbmEnv:
 
     def poison_oracle(self, cell):
         return self.shim.is_poisoned(cell)
+
+    def poisoned_payloads(self, cell):
+        return self.shim.poisoned_payloads(cell)
 
     def problem(self, cycle, queue, expected, seen):
         self.scoreboard.fail("environment", cycle, queue, expected, seen, force=True)

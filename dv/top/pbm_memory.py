@@ -355,6 +355,7 @@ class DramShim:
         self.late_bursts = []
         self.extra_beats = deque()
         self.maybe_poisoned = set()
+        self.never_arrived = set()
         self.new_counts()
         self.task = cocotb.start_soon(self._run())
 
@@ -385,6 +386,16 @@ class DramShim:
         if cell.serial in self.maybe_poisoned:
             return None
         return False
+
+    def poisoned_payloads(self, cell):
+        """(data, tag) pairs a poisoned cell may carry: as the memory returned it, or
+        zero for a beat that never arrived."""
+        returned = (cell.data, cell.tag)
+        if cell.serial in self.never_arrived:
+            return ((0, 0),)
+        if cell.serial in self.maybe_poisoned:
+            return (returned, (0, 0))
+        return (returned,)
 
     @property
     def violations(self):
@@ -480,6 +491,8 @@ class DramShim:
             error = burst.resp or burst.beat_resp.get(beat, RESP_OKAY)
             if poisoned_page or error or dropped or late or beat >= burst.limit:
                 self.poisoned.add(self.serial_at[beat_address])
+            if dropped or late or beat >= burst.limit:
+                self.never_arrived.add(self.serial_at[beat_address])
         if dropped:
             self.counts["dropped_bursts"] += 1
             self.dropped_ids.add(burst_id)

@@ -30,9 +30,10 @@ class Scoreboard:
     output_transfer() for the cycle of its handshake.
     """
 
-    def __init__(self, model, poison_oracle=None, max_failures=200):
+    def __init__(self, model, poison_oracle=None, poison_payloads=None, max_failures=200):
         self.model = model
         self.poison_oracle = poison_oracle
+        self.poison_payloads = poison_payloads
         self.max_failures = max_failures
         self.failures = []
         self.failure_count = 0
@@ -139,6 +140,13 @@ class Scoreboard:
         elif want == STATUS_POISONED:
             self.real_outputs += 1
             self.poisoned_outputs += 1
+            cell = entry.cell
+            allowed = self.poison_payloads(cell) if self.poison_payloads else ((data, tag),)
+            if (data, tag) not in allowed:
+                text = " or ".join("zero" if pair == (0, 0) else f"data and tag of cell {cell.serial}"
+                                   for pair in allowed)
+                self.fail("poisoned payload", cycle, entry.queue, text,
+                          f"tag 0x{tag:04x}, data 0x{data & 0xffffffffffffffff:016x}...", entry.index)
         else:
             if data != 0 or tag != 0:
                 self.fail("placeholder", cycle, entry.queue, "data and tag zero",

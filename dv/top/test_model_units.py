@@ -290,6 +290,29 @@ def test_scoreboard_poison_oracle():
     assert [f.kind for f in scoreboard.failures] == ["status"]
 
 
+def test_scoreboard_poisoned_payload():
+    model = PbmModel(2)
+    cells = [model.accept_cell(cycle, 1, 5 + cycle, 77 + cycle) for cycle in range(3)]
+
+    # Cell 0 never arrived, the others came back with an error response
+    def payloads(cell):
+        return ((0, 0),) if cell.serial == cells[0].serial else ((cell.data, cell.tag),)
+
+    scoreboard = Scoreboard(model, poison_oracle=lambda cell: True, poison_payloads=payloads)
+    for cycle in range(4, 7):
+        model.step(cycle, 1)
+    cycle = 7
+    while model.expected[-1].exit_cycle is None:
+        cycle += 1
+        model.step(cycle)
+    first, second, third = model.expected
+    scoreboard.output_transfer(first.exit_cycle + 4, 0, 1, output_user(STATUS_POISONED, 0))
+    scoreboard.output_transfer(second.exit_cycle + 4, 78, 1, output_user(STATUS_POISONED, 6))
+    scoreboard.output_transfer(third.exit_cycle + 4, 0, 1, output_user(STATUS_POISONED, 0))
+    assert [f.kind for f in scoreboard.failures] == ["poisoned payload"]
+    assert scoreboard.failures[0].index == third.index
+
+
 def test_scoreboard_either_status():
     model = PbmModel(2)
     scoreboard = Scoreboard(model, poison_oracle=lambda cell: None)
