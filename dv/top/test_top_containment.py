@@ -10,6 +10,7 @@ from pbm_traffic import Directed, Single, Subset, Uniform
 
 FLUSHED_QUEUE = 7
 EMPTY_QUEUE = 300
+MAX_QUEUES = 512
 BACKGROUND = (1, 2)
 BACKGROUND_LOAD = 0.3
 STATUS_PAGES_EXHAUSTED = 1 << 3
@@ -283,6 +284,35 @@ async def contract_fault(dut, name, config, counter, want):
     return env
 
 
+async def memory_errors(dut, name, mode):
+    """Read and write errors, a dropped and a short burst, in one run of the given mode."""
+    config = ShimConfig(read_error_beat_rate=0.01, read_error_burst_rate=0.005,
+                        write_error_rate=0.02, drop_burst_at=(40,), short_burst_at=(60,))
+    env = await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=6_000,
+                         shim=config, fixed_delay=False)
+    counts = env.shim.counts
+    zero = sum(1 for serial in env.shim.never_arrived if serial in env.shim.poisoned)
+    env.log.info(f"[{env.seed}] poisoned outputs {env.scoreboard.poisoned_outputs}, of them "
+                 f"{zero} cells whose beat never arrived; memory {env.shim.summary()}")
+    exercised = (env.scoreboard.poisoned_outputs, counts["read_slverr"] + counts["read_decerr"],
+                 counts["write_slverr"] + counts["write_decerr"], zero)
+    if not all(exercised):
+        raise TestFailure(f"[{env.seed}] poisoned outputs, read errors, write errors and missing "
+                          f"beats all seen, got {exercised}; the case was not exercised")
+
+
+@cocotb.test()
+async def memory_errors_mode1(dut):
+    """Poisoned cells from read, write and missing-beat faults carry the memory's data, mode 1."""
+    await memory_errors(dut, "memory-errors-mode1", 1)
+
+
+@cocotb.test()
+async def memory_errors_mode2(dut):
+    """Poisoned cells from read, write and missing-beat faults carry the memory's data, mode 2."""
+    await memory_errors(dut, "memory-errors-mode2", 2)
+
+
 @cocotb.test()
 async def dr8_unknown_write_response(dut):
     """DR-8: B transfers with an ID that no write uses are ignored and counted."""
@@ -427,21 +457,23 @@ async def page_exhaustion_buffer_full(dut):
 
 # Placeholders
 
-@cocotb.test()
-async def placeholders_at_fixed_delay(dut):
-    """Requests to empty, invalid and flushing queues in mode 1 leave as placeholders at the fixed delay."""
-    env = await start(dut, "placeholders", "rowan", mode=1)
-    mode = MODES[1]
+async def placeholders(dut, name, mode_number, empty_queue):
+    env = await start(dut, name, "rowan", mode=mode_number)
+    mode = MODES[mode_number]
     members = (3, 4, 5, FLUSHED_QUEUE)
     pattern = Subset(mode.queues, env.rng, members=members, rate_in=0.5, rate_out=0.45)
     traffic = Directed(pattern)
     env.traffic = traffic
     begin = env.cycle + 20
+
+    # Mode 0 has no invalid queue number, since every 9-bit number names a queue
+    invalid = mode.queues < MAX_QUEUES
     for step in range(40):
         cycle = begin + 25 * step
-        traffic.add_requests(cycle, mode.queues + step * 6)
-        traffic.add_requests(cycle + 5, 200)
-        traffic.add_cells(cycle + 7, 511 - step)
+        if invalid:
+            traffic.add_requests(cycle, mode.queues + step * 6)
+        traffic.add_requests(cycle + 5, empty_queue)
+        traffic.add_cells(cycle + 7, MAX_QUEUES - 1 - step)
     await wait_until(env, begin + 1_200)
     traffic.reserved.add(FLUSHED_QUEUE)
     await env.flush_queue(FLUSHED_QUEUE, traffic, probes=3)
@@ -459,7 +491,26 @@ async def placeholders_at_fixed_delay(dut):
     if wrong:
         env.problem(env.cycle, None, f"every output {mode.cell_delay} cycles after its request",
                     f"{wrong}")
-    for kind in ("refused_empty", "refused_invalid", "refused_flushed", "flushed_in_line"):
+    kinds = ("refused_empty", "refused_invalid", "refused_flushed", "flushed_in_line")
+    for kind in kinds if invalid else kinds[:1] + kinds[2:]:
         if not counts[kind]:
             env.problem(env.cycle, None, f"some {kind.replace('_', ' ')} requests", "none")
     await env.check_end()
+
+
+@cocotb.test()
+async def placeholders_at_fixed_delay(dut):
+    """Requests to empty, invalid and flushing queues in mode 1 leave as placeholders at the fixed delay."""
+    await placeholders(dut, "placeholders", 1, 200)
+
+
+@cocotb.test()
+async def placeholders_at_fixed_delay_mode0(dut):
+    """Requests to empty and flushing queues in mode 0 leave as placeholders at the fixed delay."""
+    await placeholders(dut, "placeholders-mode0", 0, 200)
+
+
+@cocotb.test()
+async def placeholders_at_fixed_delay_mode2(dut):
+    """Requests to empty, invalid and flushing queues in mode 2 leave as placeholders at the fixed delay."""
+    await placeholders(dut, "placeholders-mode2", 2, 60)
