@@ -2,11 +2,12 @@
 
 import cocotb
 
-from pbm_env import (COUNTER_ADDRESS, REG_ERROR_STATUS, REG_HIGH_WATERMARK,
-                     REG_LAZY_THRESHOLD, REG_STATUS, PbmEnv, TestFailure, run_case, seed_name)
+from pbm_env import (COUNTER_ADDRESS, REG_ERROR_STATUS, REG_FLUSH, REG_HIGH_WATERMARK,
+                     REG_IRQ_ENABLE, REG_LAZY_THRESHOLD, REG_STATUS, PbmEnv, TestFailure, run_case,
+                     seed_name)
 from pbm_memory import ShimConfig, queue_of
-from pbm_model import MODES, PAGE_COUNT, SLOTS, STATUS_NAMES
-from pbm_traffic import Directed, Single, Subset, Uniform
+from pbm_model import MODES, PAGE_COUNT, READ_LATENCY_MAX, SLOTS, STATUS_NAMES
+from pbm_traffic import Directed, FlushWindow, HotSpot, Phases, Single, Subset, Uniform
 
 FLUSHED_QUEUE = 7
 EMPTY_QUEUE = 300
@@ -16,6 +17,12 @@ BACKGROUND_LOAD = 0.3
 STATUS_PAGES_EXHAUSTED = 1 << 3
 ERROR_PAGES_EXHAUSTED = 1 << 7
 ERROR_WRITE_TIMEOUT = 1 << 5
+ERROR_READ = 1 << 1
+ERROR_WRITE = 1 << 2
+ERROR_CONTRACT = 1 << 3
+ERROR_READ_TIMEOUT = 1 << 4
+ERROR_LATE = 1 << 6
+ERROR_MASK = 0x7FF
 
 # Path from a grant to ARVALID as built: routing 3, page lookup 4, append 2, reservation 1, AR 1
 GRANT_TO_AR = 11
@@ -72,6 +79,58 @@ def reads_of(env, queue, after):
 
 
 # Flush under traffic
+
+async def flush_hot_queue(dut, name, mode):
+    """Flush a hot queue at 60% load with its blocks in DRAM and its requests in the delay line."""
+    env = await start(dut, name, "maple", mode=mode)
+    pattern = HotSpot(MODES[mode].queues, env.rng, rate_in=FAULT_LOAD, rate_out=FAULT_LOAD)
+    queue = pattern.hot[0]
+    traffic = FlushWindow(Phases(pattern, 6_000, 12_000), queue)
+    env.traffic = traffic
+    traffic.start = env.cycle
+    await env.wait_cycles(9_000)
+
+    # Take the queue out of the traffic from the write on, as the model flushes it
+    traffic.excluded = True
+    write_cycle = await env.apb_write_now(REG_FLUSH, (1 << 31) | queue)
+    env.arm_flush(queue, write_cycle + 1)
+    traffic.flush_cycle = write_cycle + 1
+    recent_reads = len(reads_of(env, queue, write_cycle - READ_LATENCY_MAX))
+    in_line = sum(1 for entry in env.model.in_line if entry.queue == queue)
+    env.log.info(f"[{env.seed}] mode {mode}: flush of queue {queue} written in cycle {write_cycle}")
+    while await env.read_register(REG_FLUSH) >> 31:
+        await env.wait_cycles(16)
+    ended = env.cycle
+    env.flushes += 1
+    await env.wait_cycles(16)
+    env.model.end_flush(queue)
+    traffic.excluded = False
+    env.log.info(f"[{env.seed}] mode {mode}: flush of queue {queue} written in cycle {write_cycle}, "
+                 f"seen ended by cycle {ended}; {in_line} of its requests in the delay line, "
+                 f"{recent_reads} of its reads issued in the {READ_LATENCY_MAX} cycles before")
+    while not traffic.arrivals_done(env.cycle):
+        await env.wait_cycles(100)
+    await env.drain()
+    counts = env.model.counts
+    env.log.info(f"[{env.seed}] placeholders {counts['flushed_in_line']}, drops "
+                 f"{counts['drop_flushing']}, refused {counts['refused_flushed']}")
+    await env.check_end()
+    if not counts["flushed_in_line"] or not reads_of(env, queue, 0):
+        raise TestFailure(f"[{env.seed}] queue {queue} had no request in the delay line or no DRAM "
+                          "read; the case was not exercised")
+
+
+@cocotb.test()
+async def flush_hot_queue_mode1(dut):
+    """Flush a hot queue with reads and requests pending under traffic, mode 1."""
+    await flush_hot_queue(dut, "flush-hot-queue-mode1", 1)
+
+
+@cocotb.test()
+async def flush_hot_queue_mode2(dut):
+    """Flush a hot queue with reads and requests pending under traffic, mode 2."""
+    await flush_hot_queue(dut, "flush-hot-queue-mode2", 2)
+
 
 @cocotb.test()
 async def flush_during_write_burst(dut):
@@ -288,8 +347,11 @@ async def memory_errors(dut, name, mode):
     """Read and write errors, a dropped and a short burst, in one run of the given mode."""
     config = ShimConfig(read_error_beat_rate=0.01, read_error_burst_rate=0.005,
                         write_error_rate=0.02, drop_burst_at=(40,), short_burst_at=(60,))
+    async def enable_read_error_irq(env):
+        await env.write_register(REG_IRQ_ENABLE, ERROR_READ)
+
     env = await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=6_000,
-                         shim=config, fixed_delay=False)
+                         shim=config, fixed_delay=False, setup=enable_read_error_irq)
     counts = env.shim.counts
     zero = sum(1 for serial in env.shim.never_arrived if serial in env.shim.poisoned)
     env.log.info(f"[{env.seed}] poisoned outputs {env.scoreboard.poisoned_outputs}, of them "
@@ -299,6 +361,28 @@ async def memory_errors(dut, name, mode):
     if not all(exercised):
         raise TestFailure(f"[{env.seed}] poisoned outputs, read errors, write errors and missing "
                           f"beats all seen, got {exercised}; the case was not exercised")
+
+    # Sticky bits from the memory's own record of what it sent, and irq_o through the enable
+    events = ((ERROR_READ, counts["read_slverr"] + counts["read_decerr"]),
+              (ERROR_WRITE, counts["write_slverr"] + counts["write_decerr"]),
+              (ERROR_CONTRACT, counts["unknown_ids"]),
+              (ERROR_READ_TIMEOUT, counts["dropped_bursts"] + counts["short_bursts"]
+               + counts["late_bursts"]),
+              (ERROR_WRITE_TIMEOUT, counts["dropped_b"]),
+              (ERROR_LATE, counts["late_beats"] + counts["late_b"]))
+    want = sum(bit for bit, count in events if count)
+    errors = await env.read_register(REG_ERROR_STATUS)
+    irq = int(env.dut.irq.value)
+    await env.write_register(REG_ERROR_STATUS, ERROR_MASK)
+    await env.wait_cycles(4)
+    cleared = await env.read_register(REG_ERROR_STATUS)
+    irq_cleared = int(env.dut.irq.value)
+    env.log.info(f"[{env.seed}] ERROR_STATUS 0x{errors:03x} with irq_o {irq}, then 0x{cleared:03x} "
+                 f"with irq_o {irq_cleared} after clearing")
+    if (errors, irq, cleared, irq_cleared) != (want, 1, 0, 0):
+        raise TestFailure(f"[{env.seed}] ERROR_STATUS 0x{want:03x} with irq_o 1, then 0 with irq_o 0, "
+                          f"seen 0x{errors:03x} with irq_o {irq}, then 0x{cleared:03x} with irq_o "
+                          f"{irq_cleared}")
 
 
 @cocotb.test()
