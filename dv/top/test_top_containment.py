@@ -306,11 +306,21 @@ async def flush_sweep_grant_transfer(dut):
 @cocotb.test()
 async def write_errors_around_claims(dut):
     """Write errors on blocks before they are read and after they are claimed, one queue at 30%."""
+    await write_errors_claims(dut, "write-errors-claims", 0)
+
+
+@cocotb.test()
+async def write_errors_around_claims_mode2(dut):
+    """Write errors on blocks before they are read and after they are claimed, mode 2."""
+    await write_errors_claims(dut, "write-errors-claims-mode2", 2)
+
+
+async def write_errors_claims(dut, name, mode):
     async def eager(env):
         await env.write_register(REG_LAZY_THRESHOLD, 0)
         await env.write_register(REG_HIGH_WATERMARK, 0)
 
-    env = await run_case(dut, seed_name("write-errors-claims", "rowan"), 0,
+    env = await run_case(dut, seed_name(name, "rowan"), mode,
                          lambda queues, rng: Single(queues, rng, queue=5, rate_in=0.3, rate_out=0.3),
                          15_000, fill=200, setup=eager, fixed_delay=False,
                          shim=ShimConfig(write_latency="sweep", write_error_rate=0.15))
@@ -343,10 +353,38 @@ async def contract_fault(dut, name, config, counter, want):
     return env
 
 
+async def check_sticky_bits(env, enabled):
+    """ERROR_STATUS from the memory's own record of what it sent, irq_o through the
+    enable, and both cleared by writing ones."""
+    counts = env.shim.counts
+    events = ((ERROR_READ, counts["read_slverr"] + counts["read_decerr"]),
+              (ERROR_WRITE, counts["write_slverr"] + counts["write_decerr"]),
+              (ERROR_CONTRACT, counts["unknown_ids"]),
+              (ERROR_READ_TIMEOUT, counts["dropped_bursts"] + counts["short_bursts"]
+               + counts["late_bursts"]),
+              (ERROR_WRITE_TIMEOUT, counts["dropped_b"]),
+              (ERROR_LATE, counts["late_beats"] + counts["late_b"]))
+    want = sum(bit for bit, count in events if count)
+    want_irq = int(bool(want & enabled))
+    errors = await env.read_register(REG_ERROR_STATUS)
+    irq = int(env.dut.irq.value)
+    await env.write_register(REG_ERROR_STATUS, ERROR_MASK)
+    await env.wait_cycles(4)
+    cleared = await env.read_register(REG_ERROR_STATUS)
+    irq_cleared = int(env.dut.irq.value)
+    env.log.info(f"[{env.seed}] ERROR_STATUS 0x{errors:03x} with irq_o {irq}, then 0x{cleared:03x} "
+                 f"with irq_o {irq_cleared} after clearing")
+    if (errors, irq, cleared, irq_cleared) != (want, want_irq, 0, 0):
+        raise TestFailure(f"[{env.seed}] ERROR_STATUS 0x{want:03x} with irq_o {want_irq}, then 0 "
+                          f"with irq_o 0, seen 0x{errors:03x} with irq_o {irq}, then "
+                          f"0x{cleared:03x} with irq_o {irq_cleared}")
+
+
 async def memory_errors(dut, name, mode):
     """Read and write errors, a dropped and a short burst, in one run of the given mode."""
     config = ShimConfig(read_error_beat_rate=0.01, read_error_burst_rate=0.005,
                         write_error_rate=0.02, drop_burst_at=(40,), short_burst_at=(60,))
+
     async def enable_read_error_irq(env):
         await env.write_register(REG_IRQ_ENABLE, ERROR_READ)
 
@@ -361,28 +399,7 @@ async def memory_errors(dut, name, mode):
     if not all(exercised):
         raise TestFailure(f"[{env.seed}] poisoned outputs, read errors, write errors and missing "
                           f"beats all seen, got {exercised}; the case was not exercised")
-
-    # Sticky bits from the memory's own record of what it sent, and irq_o through the enable
-    events = ((ERROR_READ, counts["read_slverr"] + counts["read_decerr"]),
-              (ERROR_WRITE, counts["write_slverr"] + counts["write_decerr"]),
-              (ERROR_CONTRACT, counts["unknown_ids"]),
-              (ERROR_READ_TIMEOUT, counts["dropped_bursts"] + counts["short_bursts"]
-               + counts["late_bursts"]),
-              (ERROR_WRITE_TIMEOUT, counts["dropped_b"]),
-              (ERROR_LATE, counts["late_beats"] + counts["late_b"]))
-    want = sum(bit for bit, count in events if count)
-    errors = await env.read_register(REG_ERROR_STATUS)
-    irq = int(env.dut.irq.value)
-    await env.write_register(REG_ERROR_STATUS, ERROR_MASK)
-    await env.wait_cycles(4)
-    cleared = await env.read_register(REG_ERROR_STATUS)
-    irq_cleared = int(env.dut.irq.value)
-    env.log.info(f"[{env.seed}] ERROR_STATUS 0x{errors:03x} with irq_o {irq}, then 0x{cleared:03x} "
-                 f"with irq_o {irq_cleared} after clearing")
-    if (errors, irq, cleared, irq_cleared) != (want, 1, 0, 0):
-        raise TestFailure(f"[{env.seed}] ERROR_STATUS 0x{want:03x} with irq_o 1, then 0 with irq_o 0, "
-                          f"seen 0x{errors:03x} with irq_o {irq}, then 0x{cleared:03x} with irq_o "
-                          f"{irq_cleared}")
+    await check_sticky_bits(env, ERROR_READ)
 
 
 @cocotb.test()
@@ -395,6 +412,36 @@ async def memory_errors_mode1(dut):
 async def memory_errors_mode2(dut):
     """Poisoned cells from read, write and missing-beat faults carry the memory's data, mode 2."""
     await memory_errors(dut, "memory-errors-mode2", 2)
+
+
+async def contract_faults(dut, name, mode):
+    """Unknown R and B IDs, a beat after RLAST and a burst after its time-out, in one run."""
+    async def enable_contract_irq(env):
+        await env.write_register(REG_IRQ_ENABLE, ERROR_CONTRACT)
+
+    config = ShimConfig(unknown_id_at=(8_000,), unknown_b_at=(8_500,), long_burst_at=(5,),
+                        late_burst_at=(10,))
+    env = await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=6_000,
+                         shim=config, fixed_delay=False, setup=enable_contract_irq)
+    counts = env.shim.counts
+    env.log.info(f"[{env.seed}] memory {env.shim.summary()}")
+    sent = (counts["unknown_ids"], counts["late_bursts"], counts["late_beats"])
+    if sent != (3, 1, MODES[mode].block):
+        raise TestFailure(f"[{env.seed}] 3 transfers outside the outstanding set and one late "
+                          f"burst of {MODES[mode].block} beats sent, got {sent}")
+    await check_sticky_bits(env, ERROR_CONTRACT)
+
+
+@cocotb.test()
+async def contract_faults_mode1(dut):
+    """DR-8 contract violations are ignored and counted, mode 1."""
+    await contract_faults(dut, "contract-faults-mode1", 1)
+
+
+@cocotb.test()
+async def contract_faults_mode2(dut):
+    """DR-8 contract violations are ignored and counted, mode 2."""
+    await contract_faults(dut, "contract-faults-mode2", 2)
 
 
 @cocotb.test()
