@@ -549,11 +549,21 @@ async def page_limit_exhaustion_and_recovery(dut):
 @cocotb.test()
 async def page_exhaustion_buffer_full(dut):
     """With no page allowed the tail fills, later cells drop as buffer full, and writeback resumes."""
-    env = await start(dut, "page-exhaustion-buffer-full", "rowan")
+    await page_exhaustion(dut, "page-exhaustion-buffer-full", 0)
+
+
+@cocotb.test()
+async def page_exhaustion_buffer_full_mode1(dut):
+    """With no page allowed the tail fills, later cells drop as buffer full, and writeback resumes, mode 1."""
+    await page_exhaustion(dut, "page-exhaustion-buffer-full-mode1", 1)
+
+
+async def page_exhaustion(dut, name, mode):
+    env = await start(dut, name, "rowan", mode=mode)
     await env.set_page_limit(0)
     traffic = Directed(rng=env.rng)
     env.traffic = traffic
-    queues = MODES[0].queues
+    queues = MODES[mode].queues
     extra = 40
     env.model.tail_room = SLOTS
     begin = env.cycle + 10
