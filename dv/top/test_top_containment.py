@@ -191,9 +191,19 @@ async def flush_racing_transfers(dut):
 @cocotb.test()
 async def flush_sweep_writeback_pick(dut):
     """Flush a queue in every cycle from its b-th cell to its AW, one episode per cycle."""
-    env = await start(dut, "flush-sweep-writeback", "rowan", lazy=0)
+    await writeback_pick_sweep(dut, "flush-sweep-writeback", 0)
+
+
+@cocotb.test()
+async def flush_sweep_writeback_pick_mode1(dut):
+    """Flush a queue in every cycle from its b-th cell to its AW, mode 1."""
+    await writeback_pick_sweep(dut, "flush-sweep-writeback-mode1", 1)
+
+
+async def writeback_pick_sweep(dut, name, mode):
+    env = await start(dut, name, "rowan", mode=mode, lazy=0)
     traffic = background_traffic(env)
-    block = MODES[0].block
+    block = MODES[mode].block
     await env.wait_cycles(500)
 
     # Calibrate: the cycle of the AW after b cells in a row
@@ -231,7 +241,7 @@ async def grant_sweep(env, traffic, offsets, dram, phase=None):
     point of the period every time. Return the outcome per offset and the
     phase used.
     """
-    block = MODES[0].block
+    block = env.model.mode.block
     outcome = {}
     for offset in offsets:
         while env.model.in_line:
@@ -271,7 +281,17 @@ async def calibrate_grant(env, traffic):
 @cocotb.test()
 async def flush_sweep_grant_read(dut):
     """Flush a queue with a block in DRAM in each cycle from 4 before to 12 after its estimated grant."""
-    env = await start(dut, "flush-sweep-grant-read", "rowan", lazy=0)
+    await grant_read_sweep(dut, "flush-sweep-grant-read", 0)
+
+
+@cocotb.test()
+async def flush_sweep_grant_read_mode1(dut):
+    """Flush a queue with a block in DRAM in each cycle around its estimated grant, mode 1."""
+    await grant_read_sweep(dut, "flush-sweep-grant-read-mode1", 1)
+
+
+async def grant_read_sweep(dut, name, mode):
+    env = await start(dut, name, "rowan", mode=mode, lazy=0)
     traffic = Directed(rng=env.rng)
     env.traffic = traffic
     to_ar, grant, phase = await calibrate_grant(env, traffic)
