@@ -135,9 +135,25 @@ async def flush_hot_queue_mode2(dut):
 @cocotb.test()
 async def flush_during_write_burst(dut):
     """Flush a queue while one of its blocks is on the W channel, with its requests in flight."""
-    env = await start(dut, "flush-write-burst", "rowan", lazy=0)
+    await flush_write_burst(dut, "flush-write-burst", 0)
+
+
+@cocotb.test()
+async def flush_during_write_burst_mode1(dut):
+    """Flush a queue while one of its blocks is on the W channel, with its requests in flight, mode 1."""
+    await flush_write_burst(dut, "flush-write-burst-mode1", 1)
+
+
+@cocotb.test()
+async def flush_during_write_burst_mode2(dut):
+    """Flush a queue while one of its blocks is on the W channel, with its requests in flight, mode 2."""
+    await flush_write_burst(dut, "flush-write-burst-mode2", 2)
+
+
+async def flush_write_burst(dut, name, mode):
+    env = await start(dut, name, "rowan", mode=mode, lazy=0)
     members = BACKGROUND + (FLUSHED_QUEUE, FLUSHED_QUEUE)
-    pattern = Subset(MODES[0].queues, env.rng, members=members, rate_in=0.6, rate_out=0.3)
+    pattern = Subset(MODES[mode].queues, env.rng, members=members, rate_in=0.6, rate_out=0.3)
     traffic = Directed(pattern)
     env.traffic = traffic
     await env.wait_cycles(3_000)
@@ -164,9 +180,25 @@ async def flush_during_write_burst(dut):
 @cocotb.test()
 async def flush_racing_transfers(dut):
     """Flush a queue below the lazy threshold, where its cells reach the head by transfers only."""
-    env = await start(dut, "flush-racing-transfers", "rowan")
+    await flush_transfers(dut, "flush-racing-transfers", 0)
+
+
+@cocotb.test()
+async def flush_racing_transfers_mode1(dut):
+    """Flush a queue served by transfers only, mode 1."""
+    await flush_transfers(dut, "flush-racing-transfers-mode1", 1)
+
+
+@cocotb.test()
+async def flush_racing_transfers_mode2(dut):
+    """Flush a queue served by transfers only, mode 2."""
+    await flush_transfers(dut, "flush-racing-transfers-mode2", 2)
+
+
+async def flush_transfers(dut, name, mode):
+    env = await start(dut, name, "rowan", mode=mode)
     members = BACKGROUND + (FLUSHED_QUEUE,)
-    pattern = Subset(MODES[0].queues, env.rng, members=members, rate_in=0.4, rate_out=0.38)
+    pattern = Subset(MODES[mode].queues, env.rng, members=members, rate_in=0.4, rate_out=0.38)
     traffic = Directed(pattern)
     env.traffic = traffic
     results = []
