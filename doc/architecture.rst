@@ -546,7 +546,10 @@ the request ahead), a new page is taken if the request needs one, and the
 link RAM is read. In the next cycle the chain and link are written and a
 drained page is released, and ``page_rsp`` is valid one cycle later, three
 cycles after acceptance. Pages come from a
-never-used counter, then from the free list through a 2-entry prefetch.
+never-used counter, then from the free list through a 2-entry prefetch. The
+allocator takes ``PAGE_LIMIT`` only at a clear, which also empties the list,
+and the never-used counter stops at that limit, so every page handed out
+lies in the region.
 
 A page released by a ``CONSUME`` or ``CLAIM`` can still have reads of its
 blocks pending, so it does not go to the free list at once. It waits in a

@@ -252,3 +252,17 @@ The cases below were found while the design was built and tested.
      - ``top_reset_mid_traffic_mode0``, ``_mode2``,
        ``top_reset_replayed_responses``, ``top_reset_random_point_mode0``,
        ``top_dr2_read_transfer_phases_mode1``: failing (known issues)
+   * - DR-22
+     - ``PAGE_LIMIT`` is 8 on a DRAM of 8 pages. The allocator keeps at most
+       8 pages in use but takes new page numbers from a never-used counter
+       that runs to 32,768, so after a few pages are recycled its AWs name
+       pages 8 to 13, outside the memory. After draining, ``FREE_PAGES``
+       reads 32,768. Found by a top-level test.
+     - data corruption
+     - ``PAGE_LIMIT`` is the size of the region, from page 0 up to the
+       limit. It is written as a mode change, accepted only while idle, and
+       the clear restarts the allocator with an empty free list and the
+       never-used counter stopping at the limit.
+     - ``top_page_limit_exhaustion_and_recovery``,
+       ``top_page_limit_refused_while_busy``, ``top_registers_*``,
+       ``page_alloc_limit_and_flush``: passing

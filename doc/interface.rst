@@ -250,7 +250,8 @@ The DRAM side is an AXI4 subordinate. The block relies on this contract.
      - reads with different IDs may return in any order, beats of one burst
        in order; every write uses AWID 0
    * - Address
-     - ``DRAM_BASE`` x 2 GiB + page x 64 KB + block x b x 128 bytes
+     - ``DRAM_BASE`` x 2 GiB + page x 64 KB + block x b x 128 bytes, with
+       page below ``PAGE_LIMIT``
 
 The block holds ``m_axi_rready_o`` and ``m_axi_bready_o`` high outside reset.
 
@@ -315,22 +316,34 @@ affected: their cells keep their order and their delay.
 Mode change
 -----------
 
-A write to ``MODE`` is accepted only when the block is idle (no cell
-buffered, no request in the delay line, no AXI transaction outstanding, no
-flush active) and neither ``s_axis_tvalid_i`` nor ``deq_valid_i`` is high in
-the cycle of the write. Otherwise, and for a value above 2, the write is
-refused: the mode is unchanged, the sticky mode-refused bit is set and the
-refused-mode counter counts. An accepted write, also of the current mode,
-holds ``s_axis_tready_o`` and ``deq_ready_o`` low for 5 cycles from the
-cycle after the write while every per-queue count, credit, key, leader
+A write to ``MODE`` or ``PAGE_LIMIT`` is accepted only when the block is
+idle (no cell buffered, no request in the delay line, no AXI transaction
+outstanding, no flush active) and neither ``s_axis_tvalid_i`` nor
+``deq_valid_i`` is high in the cycle of the write, and no earlier change is
+still in progress.
+Otherwise, and for a ``MODE`` value above 2, the write is refused: the
+register is unchanged, ``ERROR_STATUS`` bit 0 (mode refused) is set and the
+``MODE_REFUSED`` counter counts. An accepted write, also of the current
+value, holds ``s_axis_tready_o`` and ``deq_ready_o`` low for 5 cycles from
+the cycle after the write while every per-queue count, credit, key, leader
 pointer and page position is cleared. ``STATUS`` bit 1 is high meanwhile,
-and the new mode applies from the first cycle in which the ready outputs are
-high again, so a cell or request offered during the change waits and then
-meets the new mode. The counters and the high-water marks are not cleared.
+and the new value applies from the first cycle in which the ready outputs
+are high again, so a cell or request offered during the change waits and
+then meets the new configuration. The counters and the high-water marks are
+not cleared.
 
-To change the mode, you stop the traffic, poll ``STATUS`` until its idle bit
-is set, write ``MODE``, and read ``MODE`` back to see whether the write was
-accepted.
+The clear also restarts the page allocator for the region that
+``PAGE_LIMIT`` then gives: the free list is emptied and the count of pages
+never used returns to zero. New pages are taken in order from page 0, and
+a page at or above the limit is never used. After the change and after
+every drain, ``FREE_PAGES`` reads the limit, at most 32,768. A limit of 0
+leaves the block without DRAM: pages are exhausted, no cell is written
+back, and cells are dropped as buffer full once the tail fills, while the
+cells in SRAM still leave on request.
+
+To change the mode or the page limit, you stop the traffic, poll ``STATUS``
+until its idle bit is set, write the register, and read it back to see
+whether the write was accepted.
 
 Idle and power
 --------------
@@ -475,13 +488,15 @@ all four strobes are high, and is ignored otherwise.
      - ``PAGE_LIMIT``
      - RW
      - 32768
-     - Bits 15:0. Number of DRAM pages the block may use. A value above
-       32,768 reads back as written and acts as 32,768.
+     - Bits 15:0. Size of the DRAM region in pages. The block uses pages
+       0 to ``PAGE_LIMIT`` - 1. A value above 32,768 reads back as written
+       and acts as 32,768. Written as a mode change, see Mode change.
    * - 0x020
      - ``FREE_PAGES``
      - RO
      - 32768
-     - Bits 15:0. DRAM pages on the free list.
+     - Bits 15:0. Pages of the region neither on a queue's chain nor
+       waiting for the reads of their blocks.
    * - 0x024
      - ``ERROR_STATUS``
      - W1C
@@ -552,9 +567,10 @@ all four strobes are high, and is ignored otherwise.
      - pages exhausted
      - No DRAM page can be allocated.
 
-``STATUS`` bit 3 follows a ``PAGE_LIMIT`` write from the third cycle after
-its access cycle, because the limit reaches the page allocator through the
-configuration register. ``ERROR_STATUS`` bit 7 is set in that cycle.
+``STATUS`` bit 3 follows an accepted ``PAGE_LIMIT`` write from the fifth
+cycle after its access cycle, the last cycle of the mode change, because
+the page allocator takes the limit at the clear. ``ERROR_STATUS`` bit 7 is
+set in that cycle.
 
 ``ERROR_STATUS`` fields. A bit is set in every cycle its event occurs, and a
 bit set in the cycle of a write that clears it stays set. The fatal bits
@@ -569,7 +585,7 @@ reset the block.
      - Set when
    * - 0
      - mode refused
-     - a ``MODE`` write is refused
+     - a ``MODE`` or ``PAGE_LIMIT`` write is refused
    * - 1
      - read error
      - a read beat returns RRESP SLVERR or DECERR
@@ -709,7 +725,7 @@ of them saturates. Only a reset clears them, and a mode change does not.
      - flushes ended
    * - 0x154
      - ``MODE_REFUSED``
-     - refused ``MODE`` writes
+     - refused ``MODE`` and ``PAGE_LIMIT`` writes
    * - 0x158
      - ``READ_TIMEOUTS``
      - read bursts that passed their deadline

@@ -122,7 +122,8 @@ module pbm_page_alloc
   page_t                                   new_page;
   logic                                    lookup_link_read;
   page_t                                   lookup_link_page;
-  page_count_t                             page_limit;
+  page_count_t                             region_d;
+  page_count_t                             region_q;
 
   // Update stage
   page_link_t                              link_word;
@@ -214,11 +215,17 @@ module pbm_page_alloc
   assign chain_live = live_q[lookup_q.req.queue];
   assign need_page = !chain_live || (chain.tail_block == cfg_i.mode_cfg.page_blocks);
 
+  // Take the region at the clear
+  // PAGE_LIMIT changes only through a clear, which also empties the list and
+  // restarts the never-used count, so no page at or above the limit is ever
+  // handed out.
+  assign region_d = clear_i ? ((cfg_i.page_limit > ALL_PAGES) ? ALL_PAGES : cfg_i.page_limit)
+      : region_q;
+
   // Pages on chains and pages waiting for reads are both taken
-  assign page_limit = (cfg_i.page_limit > ALL_PAGES) ? ALL_PAGES : cfg_i.page_limit;
   assign pages_taken = in_use_q + page_count_t'(release_count);
-  assign below_limit = pages_taken < page_limit;
-  assign fresh = never_used_q != ALL_PAGES;
+  assign below_limit = pages_taken < region_q;
+  assign fresh = never_used_q != region_q;
   assign page_source = fresh || prefetch_valid;
   assign allocate = lookup_q.valid && (lookup_q.req.op == PAGE_OP_APPEND) && need_page
       && below_limit && page_source;
@@ -599,6 +606,7 @@ module pbm_page_alloc
       splice_q           <= SPLICE_IDLE;
       exhausted_q        <= 1'b0;
       free_pages_q       <= ALL_PAGES;
+      region_q           <= ALL_PAGES;
     end else begin
       // Advance the request pipeline
       lookup_q.valid <= accept && !clear_i;
@@ -642,8 +650,9 @@ module pbm_page_alloc
       in_use_q         <= in_use_d;
       refill_pending_q <= refill;
       splice_q         <= splice_d;
-      exhausted_q      <= pages_taken >= page_limit;
-      free_pages_q     <= ALL_PAGES - pages_taken;
+      region_q         <= region_d;
+      exhausted_q      <= pages_taken >= region_q;
+      free_pages_q     <= region_q - pages_taken;
     end
   end
 
@@ -684,10 +693,10 @@ module pbm_page_alloc
   assign update_poison = update_q.valid && (update_q.req.op == PAGE_OP_POISON);
   assign update_writes_link = (update_append && append_link) || update_poison;
   assign tail_past_page = 32'(update_q.chain.tail_block) > 32'(cfg_i.mode_cfg.page_blocks);
-  assign pages_free = 32'(ALL_PAGES - never_used_q) + 32'(list_count_q) + 32'(prefetch_count);
+  assign pages_free = 32'(region_q - never_used_q) + 32'(list_count_q) + 32'(prefetch_count);
 
   always_ff @(posedge clk_i) begin
-    limit_reached_q <= pages_taken >= page_limit;
+    limit_reached_q <= pages_taken >= region_q;
   end
 
   // Page ownership
@@ -733,7 +742,9 @@ module pbm_page_alloc
   `PBM_ASSERT_NEVER(splice_write_clash_a, splice_write && (update_q.valid || init_valid_q))
   `PBM_ASSERT_NEVER(request_during_splice_a, accept && (splice_q != SPLICE_IDLE))
   `PBM_ASSERT(in_use_range_a, in_use_q <= ALL_PAGES)
-  `PBM_ASSERT(pages_conserved_a, 32'(in_use_q) + 32'(release_count) + pages_free == NUM_PAGES)
+  `PBM_ASSERT(pages_conserved_a, 32'(in_use_q) + 32'(release_count) + pages_free == 32'(region_q))
+  `PBM_ASSERT(region_range_a, region_q <= ALL_PAGES)
+  `PBM_ASSERT_NEVER(page_outside_region_a, allocate && (32'(new_page) >= 32'(region_q)))
   `PBM_ASSERT_NEVER(tail_block_range_a, update_q.valid && update_q.live && tail_past_page)
 `endif
 

@@ -174,10 +174,12 @@ module pbm_regs
   hold_count_t hold_count_d;
   hold_count_t hold_count_q;
   logic clear_q;
+  logic config_allowed;
   logic mode_write;
-  logic mode_allowed;
   logic mode_accept;
-  logic mode_refuse;
+  logic limit_write;
+  logic limit_accept;
+  logic config_refuse;
   logic flush_write;
   logic flush_accept;
   logic flush_refuse;
@@ -290,16 +292,19 @@ module pbm_regs
     return (current & ~write_mask) | (pwdata_i & write_mask);
   endfunction
 
-  // Accept or refuse mode writes
+  // Accept or refuse mode and page limit writes
+  // A PAGE_LIMIT write runs the mode change sequence, because the page
+  // allocator takes the new region only at the clear.
+  assign config_allowed = idle && !hold_o && !cell_offered_i && !request_offered_i;
   assign mode_write = write_fire && (write_addr_q == ADDR_MODE) && (&pstrb_i);
-  assign mode_allowed = idle && !hold_o && !cell_offered_i &&
-      !request_offered_i && (pwdata_i < word_t'(NUM_MODES));
-  assign mode_accept = mode_write && mode_allowed;
-  assign mode_refuse = mode_write && !mode_allowed;
+  assign mode_accept = mode_write && config_allowed && (pwdata_i < word_t'(NUM_MODES));
+  assign limit_write = write_fire && (write_addr_q == ADDR_PAGE_LIMIT);
+  assign limit_accept = limit_write && config_allowed;
+  assign config_refuse = (mode_write && !mode_accept) || (limit_write && !limit_accept);
 
   always_comb begin
     hold_count_d = hold_count_q;
-    if (mode_accept) begin
+    if (mode_accept || limit_accept) begin
       hold_count_d = hold_count_t'(HOLD_CYCLES);
     end else if (hold_count_q != '0) begin
       hold_count_d = hold_count_q - 1'b1;
@@ -363,7 +368,11 @@ module pbm_regs
         ADDR_LAZY_THRESHOLD: lazy_threshold_q <= slot_count_t'(merge(word_t'(lazy_threshold_q)));
         ADDR_HIGH_WATERMARK: high_watermark_q <= slot_count_t'(merge(word_t'(high_watermark_q)));
         ADDR_DRAM_BASE: dram_base_q <= dram_base_t'(merge(word_t'(dram_base_q)));
-        ADDR_PAGE_LIMIT: page_limit_q <= page_count_t'(merge(word_t'(page_limit_q)));
+        ADDR_PAGE_LIMIT: begin
+          if (limit_accept) begin
+            page_limit_q <= page_count_t'(merge(word_t'(page_limit_q)));
+          end
+        end
         ADDR_IRQ_ENABLE: irq_enable_q <= errors_t'(merge(word_t'(irq_enable_q)));
         default: ;
       endcase
@@ -374,7 +383,7 @@ module pbm_regs
   // A bit set in the cycle of its write-one-to-clear stays set.
   always_comb begin
     error_set = '0;
-    error_set[ERROR_MODE_REFUSED] = mode_refuse;
+    error_set[ERROR_MODE_REFUSED] = config_refuse;
     error_set[ERROR_READ] = memory_events_i.read_slverr || memory_events_i.read_decerr;
     error_set[ERROR_WRITE] = memory_events_i.write_slverr || memory_events_i.write_decerr;
     error_set[ERROR_CONTRACT] = memory_events_i.contract_violation;
@@ -434,7 +443,7 @@ module pbm_regs
     count[COUNT_READ_BURSTS] = memory_events_i.read_burst;
     count[COUNT_WRITE_BURSTS] = memory_events_i.write_burst;
     count[COUNT_FLUSHES] = flush_done_i;
-    count[COUNT_MODE_REFUSED] = mode_refuse;
+    count[COUNT_MODE_REFUSED] = config_refuse;
     count[COUNT_READ_TIMEOUTS] = memory_events_i.read_timeout;
     count[COUNT_WRITE_TIMEOUTS] = memory_events_i.write_timeout;
   end
@@ -486,6 +495,8 @@ module pbm_regs
                                                               pstrb_i})
   `PBM_ASSERT(mode_in_table_a, int'(mode_q) < NUM_MODES)
   `PBM_ASSERT_NEVER(clear_without_hold_a, clear_o && !hold_o)
+  `PBM_ASSERT_NEVER(limit_change_outside_hold_a, (cfg_q.page_limit != $past(cfg_q.page_limit)
+                    ) && !hold_o && !$past(hold_o))
   `PBM_ASSERT_NEVER(flush_start_while_busy_a, flush_start_o && flush_i.active)
   `PBM_ASSERT_NEVER(flush_done_idle_a, flush_done_i && !flush_i.active)
 

@@ -257,10 +257,15 @@ class PbmEnv:
             return first, self.first_flags, self.first_responses, value, waits
 
     async def set_page_limit(self, limit):
-        """Write PAGE_LIMIT and hold the memory's address check to it."""
-        await self.write_register(REG_PAGE_LIMIT, limit)
-        self.page_limit = limit
-        self.shim.configure(self.model.mode, page_limit=min(limit, self.page_count))
+        """Write PAGE_LIMIT while the buffer is drained, which clears the block
+        like a mode change, and hold the memory's address check to it."""
+        async def apply():
+            seen = await self.read_register(REG_PAGE_LIMIT)
+            if seen != limit & 0xFFFF:
+                raise TestFailure(f"[{self.seed}] PAGE_LIMIT write of {limit} reads back {seen}")
+            self.page_limit = limit
+            self.shim.configure(self.model.mode, page_limit=min(limit, self.page_count))
+        await self._clear_sequence(REG_PAGE_LIMIT, limit, apply)
 
     async def apb_write_now(self, address, value):
         """Write a register by hand; return the cycle of the access phase that completes it."""
@@ -618,22 +623,29 @@ class PbmEnv:
 
     async def set_mode(self, mode):
         """Change the mode while the buffer is drained and no traffic is offered."""
+        async def apply():
+            seen = await self.read_register(REG_MODE) & 3
+            if seen != mode:
+                raise TestFailure(f"[{self.seed}] MODE write of {mode} reads back {seen}")
+            self.model.set_mode(mode)
+            self.available.resize(MODES[mode].queues)
+            self.shim.configure(MODES[mode])
+        await self._clear_sequence(REG_MODE, mode, apply)
+
+    async def _clear_sequence(self, address, value, apply):
+        """Write MODE or PAGE_LIMIT with the buffer drained and no traffic
+        offered, wait out the clear, and apply the change to the testbench."""
         traffic = self.traffic
         self.traffic = None
         await self.wait_cycles(2)
         await self.wait_idle()
         self.allow_stall = True
-        await self.write_register(REG_MODE, mode)
+        await self.write_register(address, value)
         limit = self.cycle + 1000
         while await self.read_register(REG_STATUS) & 2:
             if self.cycle > limit:
-                raise TestFailure(f"[{self.seed}] mode change still running at cycle {limit}")
-        seen = await self.read_register(REG_MODE) & 3
-        if seen != mode:
-            raise TestFailure(f"[{self.seed}] MODE write of {mode} reads back {seen}")
-        self.model.set_mode(mode)
-        self.available.resize(MODES[mode].queues)
-        self.shim.configure(MODES[mode])
+                raise TestFailure(f"[{self.seed}] clear still running at cycle {limit}")
+        await apply()
         await self.wait_cycles(4)
         self.allow_stall = False
         self.ready_run = 0

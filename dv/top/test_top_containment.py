@@ -27,6 +27,11 @@ ERROR_MASK = 0x7FF
 # Path from a grant to ARVALID as built: routing 3, page lookup 4, append 2, reservation 1, AR 1
 GRANT_TO_AR = 11
 
+# Cells offered after the page limit is restored, above the reset lazy threshold. They go
+# to 64 queues, so that each queue fills whole blocks, since only full blocks are written.
+REFILL_CELLS = 2048
+REFILL_QUEUES = 64
+
 # Extra offsets after the estimated grant, since the path above is a budget and not measured
 SPREAD = 8
 
@@ -600,13 +605,14 @@ async def page_limit_exhaustion_and_recovery(dut):
 
 @cocotb.test()
 async def page_exhaustion_buffer_full(dut):
-    """With no page allowed the tail fills, later cells drop as buffer full, and writeback resumes."""
+    """With no page allowed the tail fills, later cells drop as buffer full, the buffered cells
+    leave from SRAM, and writeback resumes once every page is allowed again."""
     await page_exhaustion(dut, "page-exhaustion-buffer-full", 0)
 
 
 @cocotb.test()
 async def page_exhaustion_buffer_full_mode1(dut):
-    """With no page allowed the tail fills, later cells drop as buffer full, and writeback resumes, mode 1."""
+    """Page exhaustion with buffer-full drops and recovery, mode 1."""
     await page_exhaustion(dut, "page-exhaustion-buffer-full-mode1", 1)
 
 
@@ -634,15 +640,28 @@ async def page_exhaustion(dut, name, mode):
                     f"STATUS 0x{status:x}, ERROR_STATUS 0x{errors:x}")
     env.model.tail_room = None
 
-    # Allow every page again; writeback must start and the exhaustion clear
+    # Drain from SRAM, since a new limit is taken only while the block is idle
+    traffic.draining = True
+    await env.drain()
+    await env.check_drained()
+    traffic.draining = False
+    env.traffic = traffic
+
+    # Allow every page again; the exhaustion must clear and writeback start
     await env.set_page_limit(PAGE_COUNT)
-    await env.wait_cycles(2_000)
     status = await env.read_register(REG_STATUS)
-    env.log.info(f"[{env.seed}] pages allowed again: STATUS 0x{status:x}, "
+    if status & STATUS_PAGES_EXHAUSTED:
+        env.problem(env.cycle, None, "STATUS bit 3 clear with every page allowed",
+                    f"STATUS 0x{status:x}")
+    begin = env.cycle + 10
+    for index in range(REFILL_CELLS):
+        traffic.arrivals[begin + index] = (index * 37) % REFILL_QUEUES
+    await wait_until(env, begin + REFILL_CELLS + 2_000)
+    env.log.info(f"[{env.seed}] pages allowed again: {REFILL_CELLS} cells, "
                  f"writes {env.shim.counts['write_bursts']}")
-    if status & STATUS_PAGES_EXHAUSTED or not env.shim.counts["write_bursts"]:
-        env.problem(env.cycle, None, "writeback resumes and STATUS bit 3 clears",
-                    f"STATUS 0x{status:x}, {env.shim.counts['write_bursts']} writes")
+    if not env.shim.counts["write_bursts"]:
+        env.problem(env.cycle, None, f"writeback of {REFILL_CELLS} cells with every page allowed",
+                    "no writes")
     traffic.draining = True
     await env.drain()
     await env.check_end()

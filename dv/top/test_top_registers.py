@@ -12,8 +12,10 @@ HEADER = read_header()
 APB_WORDS = 1024
 OCCUPANCY_WAITS = 2
 WAIT_LIMIT = 16
-LIMIT_LATENCY = 3
+LIMIT_LATENCY = 5
 MODE_HOLD_CYCLES = 5
+CLEAR_CYCLES = 8
+FLUSH_LIMIT = 2000
 
 # Event cycles around the setup cycle of a counter read, and the counters they move
 COLLISION_OFFSETS = range(-3, 3)
@@ -36,6 +38,16 @@ QUEUES_MAX = HEADER["PBM_QUEUES_MAX"]
 READ_WRITE = ("LAZY_THRESHOLD", "HIGH_WATERMARK", "DRAM_BASE", "PAGE_LIMIT", "IRQ_ENABLE")
 READ_ONLY = ("ID", "STATUS", "FREE_PAGES", "TAIL_OCCUPANCY", "TAIL_HIGH_WATER",
              "HEAD_OCCUPANCY", "HEAD_HIGH_WATER")
+
+
+async def write_limit(env, apb, value, strobe=0xF):
+    """Write PAGE_LIMIT and wait out the clear it starts, with the ready outputs held."""
+    env.allow_stall = True
+    access = await apb.write(REGISTERS["PAGE_LIMIT"], value, strobe)
+    await env.wait_cycles(CLEAR_CYCLES)
+    env.allow_stall = False
+    env.ready_run = 0
+    return access
 
 
 def mapped(address):
@@ -156,15 +168,21 @@ async def registers_reset_and_map(dut):
     for name in READ_WRITE:
         address = REGISTERS[name]
         mask = HEADER[f"PBM_{name}_MASK"]
+
+        async def write(value, strobe=0xF):
+            if name == "PAGE_LIMIT":
+                await write_limit(env, apb, value, strobe)
+            else:
+                await apb.write(address, value, strobe)
         for value in (0xFFFFFFFF, 0, 0xA5A5A5A5, 0x5A5A5A5A):
-            await apb.write(address, value)
+            await write(value)
             expect(env, f"{name} after writing 0x{value:x}", value & mask, await apb.read(address))
         for lane in range(4):
-            await apb.write(address, 0)
-            await apb.write(address, 0xFFFFFFFF, strobe=1 << lane)
+            await write(0)
+            await write(0xFFFFFFFF, strobe=1 << lane)
             expect(env, f"{name} after writing lane {lane}", mask & (0xFF << 8 * lane),
                    await apb.read(address))
-        await apb.write(address, HEADER[f"PBM_{name}_RESET"])
+        await write(HEADER[f"PBM_{name}_RESET"])
     env.log.info(f"[{env.seed}] read-write fields checked: {', '.join(READ_WRITE)}")
 
     # A page limit of zero left pages exhausted flagged, and nothing else
@@ -175,12 +193,14 @@ async def registers_reset_and_map(dut):
     await apb.write(status_address, HEADER["PBM_ERROR_MASK"])
 
     # A page limit above the page count reads back as written
-    await apb.write(REGISTERS["PAGE_LIMIT"], 0xFFFF)
+    await write_limit(env, apb, 0xFFFF)
     expect(env, "PAGE_LIMIT", 0xFFFF, await apb.read(REGISTERS["PAGE_LIMIT"]))
+    expect(env, "FREE_PAGES with PAGE_LIMIT 0xFFFF", HEADER["PBM_PAGE_LIMIT_MAX"],
+           await apb.read(REGISTERS["FREE_PAGES"]))
     status = await apb.read(REGISTERS["STATUS"])
     if status & HEADER["PBM_STATUS_PAGES_EXHAUSTED"]:
         env.problem(env.cycle, None, "pages not exhausted with PAGE_LIMIT 0xFFFF", f"0x{status:x}")
-    await apb.write(REGISTERS["PAGE_LIMIT"], HEADER["PBM_PAGE_LIMIT_RESET"])
+    await write_limit(env, apb, HEADER["PBM_PAGE_LIMIT_RESET"])
 
     # MODE and FLUSH act only with all four strobes
     await apb.write(REGISTERS["MODE"], 1, strobe=0x1)
@@ -238,8 +258,19 @@ async def registers_error_status_and_irq(dut):
     await apb.write(REGISTERS["FLUSH"], HEADER["PBM_FLUSH_START"] | 8)
     flush = await apb.read(REGISTERS["FLUSH"])
     expect(env, "FLUSH while the flush of queue 7 runs", HEADER["PBM_FLUSH_ACTIVE"] | 7, flush)
+
+    # A page limit written during the flush is refused like a MODE write
     await apb.write(REGISTERS["PAGE_LIMIT"], 0)
-    await env.wait_cycles(LIMIT_LATENCY)
+    env.mode_writes_refused += 1
+    expect(env, "PAGE_LIMIT after a write during the flush", HEADER["PBM_PAGE_LIMIT_RESET"],
+           await apb.read(REGISTERS["PAGE_LIMIT"]))
+    expect(env, "MODE_REFUSED after a PAGE_LIMIT write during the flush", 2,
+           await apb.read(HEADER["PBM_REG_MODE_REFUSED"]))
+    limit = env.cycle + FLUSH_LIMIT
+    while await apb.read(REGISTERS["FLUSH"]) & HEADER["PBM_FLUSH_ACTIVE"]:
+        if env.cycle > limit:
+            raise TestFailure(f"[{env.seed}] flush of queue 7 still active at cycle {limit}")
+    await write_limit(env, apb, 0)
     status = await apb.read(REGISTERS["STATUS"])
     if not status & HEADER["PBM_STATUS_PAGES_EXHAUSTED"]:
         env.problem(env.cycle, None, "STATUS pages exhausted with PAGE_LIMIT 0", f"0x{status:x}")
@@ -255,8 +286,7 @@ async def registers_error_status_and_irq(dut):
     await apb.write(status_address, exhausted)
     expect(env, "ERROR_STATUS after clearing a bit that is set every cycle", all_three,
            await apb.read(status_address))
-    await apb.write(REGISTERS["PAGE_LIMIT"], HEADER["PBM_PAGE_LIMIT_RESET"])
-    await env.wait_cycles(LIMIT_LATENCY)
+    await write_limit(env, apb, HEADER["PBM_PAGE_LIMIT_RESET"])
     status = await apb.read(REGISTERS["STATUS"])
     if status & HEADER["PBM_STATUS_PAGES_EXHAUSTED"]:
         env.problem(env.cycle, None, "STATUS pages not exhausted with PAGE_LIMIT restored",
@@ -491,7 +521,9 @@ async def registers_status_timing(dut):
     if status & flush_active or not status & idle:
         env.problem(env.cycle, queue, "STATUS idle and no flush after the flush", f"0x{status:x}")
 
-    # Bit 3 follows PAGE_LIMIT from the third cycle after the access cycle, both ways
+    # Bit 3 follows an accepted PAGE_LIMIT write from the fifth cycle after the access
+    # cycle, both ways; each write runs a mode change
+    env.allow_stall = True
     for limit, before, after in ((0, 0, exhausted), (HEADER["PBM_PAGE_LIMIT_RESET"], exhausted, 0)):
         for offset, want in ((LIMIT_LATENCY - 1, before), (LIMIT_LATENCY, after)):
             access, status = await status_after_write(env, REGISTERS["PAGE_LIMIT"], limit, offset)
@@ -500,6 +532,8 @@ async def registers_status_timing(dut):
                             f"{offset} cycles after PAGE_LIMIT {limit} in cycle {access}",
                             f"STATUS 0x{status:x}")
     await env.wait_cycles(8)
+    env.allow_stall = False
+    env.ready_run = 0
     await apb.write(REGISTERS["ERROR_STATUS"], HEADER["PBM_ERROR_MASK"])
     expect(env, "ERROR_STATUS at the end", 0, await apb.read(REGISTERS["ERROR_STATUS"]))
     await env.check_end()

@@ -17,6 +17,8 @@ APPEND, CONSUME, POISON, CLAIM = 0, 1, 2, 3
 OP_NAMES = {APPEND: "APPEND", CONSUME: "CONSUME", POISON: "POISON", CLAIM: "CLAIM"}
 READ_SEQ_MODULUS = 1 << 16
 RESPONSE_LIMIT = 20
+REGION = 2
+REGION_ROUNDS = 12
 
 
 def seed_of(name):
@@ -34,7 +36,7 @@ class Model:
         self.limit = min(limit, PAGES)
         self.chains = {}
         self.waiting = []
-        self.free = set(range(PAGES))
+        self.free = set(range(self.limit))
         self.poison = {}
         self.reads = 0
 
@@ -45,7 +47,7 @@ class Model:
         return self.in_use() + len(self.waiting)
 
     def free_pages(self):
-        return PAGES - self.taken()
+        return self.limit - self.taken()
 
     def append(self, queue):
         """Expected (ok, page or None, block); None for a page the design chooses."""
@@ -144,7 +146,21 @@ class Bench:
         dut.rst_ni.value = 1
         for _ in range(2):
             await RisingEdge(dut.clk_i)
+        await self.clear(self.limit)
         self.log.info(f"[{self.seed}] mode {self.mode}, {PAGES} pages, limit {self.limit}")
+
+    async def clear(self, limit):
+        """Pulse the clear with a new page limit, which the allocator takes only then."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.page_limit_i.value = limit
+        dut.clear_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.clear_i.value = 0
+        self.limit = limit
+        self.model = Model(self.mode, limit)
+        for _ in range(2):
+            await RisingEdge(dut.clk_i)
 
     async def request(self, op, queue, page=0, block=0):
         """Send one request and return its response fields, or None for POISON."""
@@ -305,6 +321,43 @@ async def page_limit_exhaustion_and_recovery(dut):
     await bench.retire_reads(bench.model.reads)
     await bench.append(4)
     await bench.check_free("after recovery")
+    bench.finish()
+
+
+@cocotb.test()
+async def page_region_taken_at_clear(dut):
+    """A new limit applies only from a clear, and then every page handed out lies below it."""
+    bench = Bench(dut, "page-region")
+    await bench.start()
+
+    # Lower the limit without a clear; the old region still applies
+    for queue in (5, 6, 7, 8):
+        await bench.append(queue)
+    await FallingEdge(dut.clk_i)
+    dut.page_limit_i.value = REGION
+    for queue in (9, 10):
+        await bench.append(queue)
+    await bench.check_free("after a limit written without a clear")
+
+    # Clear with the new limit
+    await bench.clear(REGION)
+    await bench.check_free("after the clear")
+    for queue in (1, 2, 3):
+        await bench.append(queue)
+    await RisingEdge(dut.clk_i)
+    if not int(dut.exhausted_o.value):
+        bench.fail(f"exhausted low with both pages of a {REGION}-page region taken")
+
+    # Recycle the two pages through claims; each new page must be one of them
+    queue = 1
+    for step in range(REGION_ROUNDS):
+        await bench.take(queue, CLAIM)
+        await bench.check_free(f"round {step}, page returned")
+        queue = 20 + step
+        placed = await bench.append(queue)
+        if placed is not None and placed[0] >= REGION:
+            bench.fail(f"APPEND queue {queue}: page {placed[0]} outside the region")
+    await bench.check_free("after recycling")
     bench.finish()
 
 

@@ -116,7 +116,7 @@ reordering random within the contract).
 | Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.246 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 96,462 design signals changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
-| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well; 32,768 instead of 8 with `PAGE_LIMIT` at 8, and no end reached in `top_flush_hot_queue_mode1` (see Known issues) | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
+| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8; no end reached in `top_flush_hot_queue_mode1` (see Known issues) | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm²; the read mux of a 4,096 x 1,040 `pbm_ram_1r1w` (544 macros) +1,232 ps to its output | `make synth`, with `SYNTH_TOP=pbm_tournament`, `SYNTH_TOP=pbm_find_first` and `SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 11 killed by their tests, 2 waived as equivalent, 17 without a killing test yet (see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
@@ -297,14 +297,6 @@ the `known failures` line without failing.
   value held at the start of the setup cycle and does not state how long
   an event takes to reach its counter, so the test reads it as including
   every earlier event.
-- With `PAGE_LIMIT` at 8 the block keeps at most 8 pages in use but takes new
-  page numbers from the never-used counter, so its AWs name pages 8 to 13,
-  and `FREE_PAGES` reads 32,768 after draining instead of 8
-  (`top_page_limit_exhaustion_and_recovery`, first at cycle 644). The
-  specification calls the limit the number of pages the block may use. The
-  testbench reads it as the region of pages 0 to `PAGE_LIMIT` - 1, which is
-  what an integrator with a smaller DRAM needs. Exhaustion and recovery
-  themselves behave as specified.
 - In mode 1, with 15 tail cells in each of the 256 queues and the memory at
   its write-stall and write-response limits, no cell is dropped, but 9 head
   misses occur from about cycle 8,600 on and `TAIL_HIGH_WATER` reaches 4,012
