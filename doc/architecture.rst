@@ -635,8 +635,8 @@ refilled from the two per-half prefetches, two slots per cycle, and its
 b - 1 links are written before the group is offered again.
 
 **Registers.** An APB transfer completes without wait states, except a
-``QUEUE_OCCUPANCY`` read. An accepted mode write holds ``hold`` for 5 cycles
-and pulses ``clear`` in the third.
+``QUEUE_OCCUPANCY`` read. An accepted ``MODE`` or ``PAGE_LIMIT`` write holds
+``hold`` for 5 cycles and pulses ``clear`` in the third.
 
 Replenishment
 -------------
@@ -829,10 +829,11 @@ one slot per cycle. The head reclaim walk returns one slot per cycle, each
 only after it has landed. A real request of the flushed queue that leaves the
 delay line as a placeholder pops and frees its head slot as it leaves.
 
-A mode write that ``pbm_regs`` accepts holds ``hold`` for 5 cycles, which
-keeps TREADY and ``deq_ready_o`` low, and pulses ``clear`` in the third
-cycle. ``clear`` resets every per-queue count, credit, key, leader list, list
-and free list in every unit.
+A ``MODE`` or ``PAGE_LIMIT`` write that ``pbm_regs`` accepts holds ``hold``
+for 5 cycles, which keeps TREADY and ``deq_ready_o`` low, and pulses
+``clear`` in the third cycle. ``clear`` resets every per-queue count, credit,
+key, leader list, list and free list in every unit, and the page allocator
+takes the new page limit in that cycle.
 
 A one-cycle clear cannot rewrite a RAM, so every per-queue value that lives
 in RAM is qualified by a flag or a pointer in flops, which the clear resets.
