@@ -345,7 +345,17 @@ async def grant_read_sweep(dut, name, mode):
 @cocotb.test()
 async def flush_sweep_grant_transfer(dut):
     """Flush a queue served by transfers at each cycle offset around its grant and transfer."""
-    env = await start(dut, "flush-sweep-grant-transfer", "rowan", lazy=0)
+    await grant_transfer_sweep(dut, "flush-sweep-grant-transfer", 0)
+
+
+@cocotb.test()
+async def flush_sweep_grant_transfer_mode1(dut):
+    """Flush a queue served by transfers at each cycle offset around its grant and transfer, mode 1."""
+    await grant_transfer_sweep(dut, "flush-sweep-grant-transfer-mode1", 1)
+
+
+async def grant_transfer_sweep(dut, name, mode):
+    env = await start(dut, name, "rowan", mode=mode, lazy=0)
     traffic = Directed(rng=env.rng)
     env.traffic = traffic
     to_ar, grant, phase = await calibrate_grant(env, traffic)

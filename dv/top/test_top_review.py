@@ -135,9 +135,21 @@ async def dr10_fill_drain_limits_mode1(dut):
 @cocotb.test()
 async def dr14_flush_deep_backlog(dut):
     """DR-14: 3,000 requests of queue 7, one of each of 300 other queues, one more of queue 7, then a flush of queue 7."""
-    env = PbmEnv(dut, seed_name("dr14-flush-deep-backlog", "fennel"), mode=0)
+    await flush_deep_backlog(dut, "dr14-flush-deep-backlog", 0)
+
+
+@cocotb.test()
+async def dr14_flush_deep_backlog_mode1(dut):
+    """DR-14 in mode 1: 3,000 requests of queue 7 among one of each of 248 other queues, then a flush of queue 7."""
+    await flush_deep_backlog(dut, "dr14-flush-deep-backlog-mode1", 1)
+
+
+async def flush_deep_backlog(dut, name, mode):
+    env = PbmEnv(dut, seed_name(name, "fennel"), mode=0)
     await env.start()
-    deep, others, requests = 7, list(range(8, 308)), 3_000
+    if mode:
+        await env.set_mode(mode)
+    deep, others, requests = 7, list(range(8, min(308, MODES[mode].queues))), 3_000
     traffic = Directed(rng=env.rng)
     env.traffic = traffic
     cycle = traffic.add_cells(env.cycle + 10, deep, requests + 1)
@@ -154,7 +166,7 @@ async def dr14_flush_deep_backlog(dut):
     env.log.info(f"[{env.seed}] {pending} requests of queue {deep} in the delay line, head occupancy "
                  f"{head}; flushing queue {deep}")
     write_cycle, ended = await env.flush_queue(deep, traffic,
-                                               timeout=2 * MODES[0].cell_delay + 2 * requests)
+                                               timeout=2 * MODES[mode].cell_delay + 2 * requests)
     env.log.info(f"[{env.seed}] flush written in cycle {write_cycle}, seen ended by cycle {ended}")
     await env.drain()
     await env.check_end()
