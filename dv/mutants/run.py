@@ -199,10 +199,16 @@ def main():
         print("mutants: no mutant has a test yet")
         return 1
 
-    # Name every row that has no killing test yet, so none is skipped unseen
-    untested = [row["id"] for row in rows if row["test"] == "-" and not arguments.against]
+    # Name every row that is not run, so none is skipped unseen
+    excused = {row["id"]: row["waiver"].strip() for row in rows if (row.get("waiver") or "").strip()}
+    untested = [row["id"] for row in rows
+                if row["test"] == "-" and row["id"] not in excused and not arguments.against]
     for name in untested:
         print(f"mutants: {name} has no killing test yet and is not run (README, Known issues)")
+    if not arguments.against:
+        for row in rows:
+            if row["test"] == "-" and row["id"] in excused:
+                print(f"mutants: {row['id']} is not run, {excused[row['id']]}")
 
     # Refuse a killing test that is missing or marked as a known failure
     verdicts = {}
@@ -247,11 +253,13 @@ def main():
     if arguments.against:
         return 0
 
+    # A row is excused by an eqy proof (dv/mutants/prove.py) or by a waiver with its reason
     killed = sum(result == "KILLED" for result in verdicts.values())
-    waived = {row["id"] for row in selected if (row.get("waiver") or "").strip()}
-    survivors = sorted(name for name, result in verdicts.items() if result != "KILLED" and name not in waived)
-    print(f"mutants: {killed} killed, {len(verdicts) - killed} not killed, {len(waived)} waived, "
-          f"{len(untested)} without a test, {time.monotonic() - start:.0f}s")
+    proved = [name for name, reason in excused.items() if reason.startswith("proved equivalent")]
+    survivors = sorted(name for name, result in verdicts.items() if result != "KILLED" and name not in excused)
+    print(f"mutants: {killed} killed, {len(verdicts) - killed} not killed, {len(proved)} proved equivalent, "
+          f"{len(excused) - len(proved)} waived, {len(untested)} without a test, "
+          f"{time.monotonic() - start:.0f}s")
     for name in survivors:
         print(f"mutants: {name} {verdicts[name]}")
     return 1 if survivors else 0
