@@ -62,7 +62,7 @@ units in `doc/architecture.rst`.
 | `dv/top/` | Top-level cocotb testbench: reference model, scoreboard, DRAM shim, tests |
 | `dv/unit/` | Unit testbenches |
 | `dv/models/` | Simulation model of the register-file macro |
-| `dv/mutants/` | Mutant drawing and running scripts |
+| `dv/mutants/` | The mutant table, and the scripts that draw, run and prove its rows |
 | `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written for the project, and taken from elsewhere |
 | `model/` | Murphi models |
 | `doc/` | Interface specification, microarchitecture and design review |
@@ -119,7 +119,7 @@ reordering random within the contract).
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8; no end reached in `top_flush_hot_queue_mode1` (see Known issues) | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm²; the read mux of a 4,096 x 1,040 `pbm_ram_1r1w` (544 macros) +1,232 ps to its output | `make synth`, with `SYNTH_TOP=pbm_tournament`, `SYNTH_TOP=pbm_find_first` and `SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"` |
-| Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 11 killed by their tests, 2 waived as equivalent, 17 without a killing test yet (see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
+| Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 26 killed by their tests (each found with `dv/mutants/run.py --against`), 3 proved equivalent by eqy, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against`, `dv/mutants/prove.py` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ## Bounds and delays
@@ -351,19 +351,22 @@ the `known failures` line without failing.
   established. The concurrent assertion on the budget is compiled only with
   `PBM_CHECK_LATENCY_COVER` defined until then. The head bound
   Q(b-1) + b + L is an argument, not a proof.
-- All 30 mutants are drawn, but 17 have no killing test yet. M23 (tail
-  writer credit event) survives `top_corner_requestable_boundary_mode0`,
-  `top_smoke_mode0_backpressure`, `top_writeback_under_credit`,
-  `top_flush_with_reads_in_flight` and `top_registers_reset_and_map`. M12
-  (tail list state of a detached queue) survives
-  `top_corner_requestable_boundary_mode0`, `top_smoke_mode0_backpressure`
-  and the three `top_registers_*` tests, none of which flushes a queue. Both
-  need a test that kills them. M14 to M22 and M26 to M31 have not been run
-  yet. The
-  waivers of M03 and M04 rest on reasoning, not yet on eqy. On an 8-core
-  machine shared with two other builds, `make mutants` ran the 13 rows that
-  have a test in 550 s, the unmutated build included. There are no coverage
-  or formal targets yet.
+- M12 (the list flag of a flushed queue in `pbm_tail_lists`) is waived. It
+  survives `top_flush_with_reads_in_flight`, `top_flush_racing_transfers`,
+  `top_flush_during_write_burst` and `top_tail_write_timeout_then_flush`.
+  The flag is read only for a pop or a detach of a nonempty list, and the
+  first cell stored after a flush starts a new list, which sets the flag.
+  This is an argument, not a proof. It was not put to eqy, because on
+  `pbm_tail_lists` alone an append can follow a detach directly, and the
+  flush sequence that rules this out lies outside the unit.
+- M03, M04 and M28 are proved equivalent by eqy (`dv/mutants/prove.py`),
+  which `make mutants` does not run. M03 and M04 are proved with 8-bit
+  cells, so that the write tracker's beat FIFOs stay small. M28 only
+  narrows the condition of the `append_unknown_a` assertion, so no test of a
+  correct design can catch it. M23 left the table when the tail writer split
+  removed its line, and M32 was drawn in its place. The wall time of
+  `make mutants` over the whole table has not been measured yet. There are
+  no coverage or formal targets yet.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
