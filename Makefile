@@ -29,7 +29,7 @@ ELAB_STEPS := elab-sim elab-asap7
 .PHONY: help lint $(LINT_STEPS) elab $(ELAB_STEPS) test mutants model format format-check
 
 help:
-	@echo "targets: lint elab test mutants model synth format format-check"
+	@echo "targets: lint elab test mutants model synth synth-report format format-check"
 
 # Run every lint step and report each one
 lint:
@@ -144,14 +144,21 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makef
 synth: $(MACRO_LIB)
 	$(call need,yosys)
 	$(call need,openroad)
-	$(call need,sta)
 	@mkdir -p $(SYNTH_WORK)
 	rm -rf $(addprefix $(SYNTH_WORK)/,logs objects reports results report.txt sta.log)
 	$(SYNTH_FLOW) synth
+	$(MAKE) --no-print-directory synth-report
+
+# Buffer and time the netlist of the last synth run at the WC corner
+.PHONY: synth-report
+synth-report:
+	$(call need,openroad)
 	@echo "synth: timing the netlist at the WC corner, log in $(SYNTH_WORK)/sta.log"
 	REPORT_LIBS="$$($(SYNTH_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	  REPORT_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v REPORT_SDC=$(SYNTH_RESULTS)/1_2_yosys.sdc \
-	  REPORT_FILE=$(SYNTH_WORK)/report.txt REPORT_TOP=$(SYNTH_TOP) \
-	  sta -no_init -no_splash -exit syn/report.tcl > $(SYNTH_WORK)/sta.log 2>&1 \
-	  || { grep -v "^Warning" $(SYNTH_WORK)/sta.log | tail -20; exit 1; }
+	  REPORT_DONT_USE="$$($(SYNTH_FLOW) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')" \
+	  REPORT_ODB=$(SYNTH_RESULTS)/1_synth.odb REPORT_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
+	  REPORT_SDC=$(SYNTH_RESULTS)/1_2_yosys.sdc REPORT_FILE=$(SYNTH_WORK)/report.txt \
+	  REPORT_TOP=$(SYNTH_TOP) \
+	  openroad -no_init -no_splash -exit syn/report.tcl > $(SYNTH_WORK)/sta.log 2>&1 \
+	  || { grep -v "^\[\?WARNING\|^Warning" $(SYNTH_WORK)/sta.log | tail -20; exit 1; }
 	syn/check_report.sh $(SYNTH_WORK)/report.txt $(SYNTH_TOP)

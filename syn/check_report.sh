@@ -24,7 +24,7 @@ if [ ! -s "$report" ]; then
 fi
 
 # Look for every section
-for section in "Area by unit" "Worst setup slack" "Worst setup paths" "Path details"; do
+for section in "Area by unit" "Buffering" "Worst setup slack" "Worst setup paths" "Path details"; do
   grep -qx "## $section" "$report" || fail "section '$section' is missing"
 done
 
@@ -40,6 +40,9 @@ macros=$(awk '$1 == "ram_macros" {print $2; exit}' "$report")
 if [ "$top" = pbm_top ] && [ "${macros:-0}" -eq 0 ]; then
   fail "the netlist has no RAM macros"
 fi
+
+# Check the buffering
+grep -qE '^buffers inserted: [0-9]+$' "$report" || fail "buffer count is missing or unparsed"
 
 # Check the slack
 slack=$(sed -n 's/^worst setup slack: \(-\?[0-9.]*\) ps$/\1/p' "$report")

@@ -1,6 +1,8 @@
 # Synthesis area and timing report
 
-foreach name {REPORT_LIBS REPORT_NETLIST REPORT_SDC REPORT_FILE REPORT_TOP} {
+foreach name {
+  REPORT_LIBS REPORT_ODB REPORT_NETLIST REPORT_SDC REPORT_FILE REPORT_TOP REPORT_DONT_USE
+} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts "error: $name is not set"
     exit 1
@@ -17,32 +19,42 @@ if {$top eq "pbm_top"} {
   }
 }
 set path_count 20
+set max_fanout 16
 set path_search 20000
 
 # Read the slow corner and the netlist
+# The database is read flat, because the resizer does not yet work on a
+# hierarchical one. Units are found from the instance paths instead.
 puts "report: reading the WC libraries"
 foreach lib $::env(REPORT_LIBS) {
   read_liberty $lib
 }
-puts "report: reading $::env(REPORT_NETLIST)"
-read_verilog $::env(REPORT_NETLIST)
-link_design $top
+puts "report: reading $::env(REPORT_ODB)"
+read_db $::env(REPORT_ODB)
 read_sdc $::env(REPORT_SDC)
 
 # Time data pins only, because the reset has no buffer tree before placement.
 set sta_recovery_removal_checks_enabled 0
 
 # Map every cell to its source line
-# Yosys writes a src attribute above each cell it can trace to the RTL.
+# Yosys writes a src attribute above each cell it can trace to the RTL. The
+# front end names each module after its instance path below the top, which
+# links the flat instance names back to their modules.
 puts "report: reading source attributes"
 array set cell_source {}
+array set path_module {}
 set module ""
 set source ""
 set netlist [open $::env(REPORT_NETLIST) r]
 while {[gets $netlist line] >= 0} {
-  if {[regexp {^\s*module\s+(\S+)} $line -> name]} {
+  if {[regexp {^\s*module\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)} $line -> name]} {
     set module [string trimleft $name \\]
     set source ""
+    if {$module eq $top} {
+      set path_module() $module
+    } elseif {[regexp "^\[^\$\]+\\\$[string map {. \\.} $top]\\.(.+)\$" $module -> path]} {
+      set path_module($path) $module
+    }
   } elseif {[regexp {^\s*\(\*.*src = "([^"|]*)} $line -> found]} {
     set source [file tail $found]
   } elseif {[regexp {^\s*\(\*} $line]} {
@@ -57,36 +69,42 @@ while {[gets $netlist line] >= 0} {
 }
 close $netlist
 
+# Split a flat instance name into its module instance path and local name
+proc split_path {name} {
+  global path_module
+  set parts [split $name /]
+  for {set count [expr {[llength $parts] - 1}]} {$count > 0} {incr count -1} {
+    set path [join [lrange $parts 0 [expr {$count - 1}]] .]
+    if {[info exists path_module($path)]} {
+      return [list $path [join [lrange $parts $count end] /]]
+    }
+  }
+  return [list "" $name]
+}
+
 proc source_of {pin} {
-  global cell_source top
+  global cell_source path_module
   if {[get_ports -quiet [get_full_name $pin]] ne ""} {
     return "port"
   }
-  set cell [get_cells -of_objects $pin]
-  set parent_module $top
-  set path [get_full_name $cell]
-  set local $path
-  set prefix ""
-  foreach part [lrange [split $path /] 0 end-1] {
-    append prefix $part
-    set parent [get_cells -quiet $prefix]
-    if {$parent ne "" && [get_property $parent is_hierarchical]} {
-      set parent_module [get_property $parent ref_name]
-      set local [string range $path [expr {[string length $prefix] + 1}] end]
+  lassign [split_path [get_full_name [get_cells -of_objects $pin]]] path local
+  if {[info exists path_module($path)]} {
+    set key "$path_module($path),$local"
+    if {[info exists cell_source($key)]} {
+      return $cell_source($key)
     }
-    append prefix /
-  }
-  if {[info exists cell_source($parent_module,$local)]} {
-    return $cell_source($parent_module,$local)
   }
   return "no source attribute"
 }
 
-proc unit_of {path} {
-  global units
-  set cell [get_cells -quiet [lindex [split $path /] 0]]
-  if {$units ne {} && $cell ne "" && [get_property $cell is_hierarchical]} {
-    return [lindex [split [get_property $cell ref_name] "\$"] 0]
+proc unit_of {name} {
+  global units path_module
+  set first [lindex [split $name /] 0]
+  if {[info exists path_module($first)]} {
+    set unit [lindex [split $path_module($first) "\$"] 0]
+    if {[lsearch -exact $units $unit] >= 0} {
+      return $unit
+    }
   }
   return top
 }
@@ -123,10 +141,7 @@ foreach unit [concat $units top] {
   set macros($unit) 0
   set macro_area($unit) 0.0
 }
-foreach cell [get_cells -hierarchical *] {
-  if {[get_property $cell is_hierarchical]} {
-    continue
-  }
+foreach cell [get_cells *] {
   set unit [unit_of [get_full_name $cell]]
   if {![info exists cells($unit)]} {
     puts "error: cell [get_full_name $cell] is outside the known units"
@@ -150,7 +165,7 @@ puts $report "netlist: $::env(REPORT_NETLIST)"
 puts $report "constraints: $::env(REPORT_SDC)"
 puts $report "corner: WC (ASAP7 RVT SS) with the macro Liberty"
 puts $report [format "clock: clk_i %.0f ps" [get_property [get_clocks clk_i] period]]
-puts $report "wires: none (netlist before placement)"
+puts $report "wires: none (netlist before placement, buffered as below)"
 
 # Area table
 puts $report ""
@@ -182,6 +197,40 @@ foreach unit [concat $units top] {
     puts $report [format "%-18s %10d %14.2f" $unit $macros($unit) $macro_area($unit)]
   }
 }
+
+# Build the fanout trees
+# The resizer clusters loads by place, so every instance is first put at a
+# random point of a square as large as the design, with a fixed seed. The
+# points only steer the trees. No wire parasitics are estimated, so the
+# delays are those of the cells alone, as in the unbuffered netlist.
+puts "report: buffering high-fanout nets"
+set unbuffered_slack [worst_slack -max]
+set block [ord::get_db_block]
+set instances [$block getInsts]
+set before [llength $instances]
+set design_area [expr {$total_area + $all_macro_area}]
+set side [expr {int(sqrt($design_area) * [$block getDbUnitsPerMicron])}]
+expr {srand(1)}
+foreach instance $instances {
+  $instance setLocation [expr {int(rand() * $side)}] [expr {int(rand() * $side)}]
+  $instance setPlacementStatus PLACED
+}
+set_dont_use $::env(REPORT_DONT_USE)
+buffer_ports
+set_max_fanout $max_fanout [current_design]
+repair_design
+set inserted [expr {[llength [$block getInsts]] - $before}]
+
+puts $report ""
+puts $report "## Buffering"
+puts $report ""
+puts $report "The ports are buffered and repair_design builds buffer trees for\
+  the nets over $max_fanout loads or over the Liberty slew and capacitance\
+  limits, as the layout flow does after global placement. The area table\
+  above is from before buffering."
+puts $report ""
+puts $report "buffers inserted: $inserted"
+puts $report [format "worst setup slack before buffering: %.1f ps" $unbuffered_slack]
 
 # Slack summary
 puts "report: timing"

@@ -90,6 +90,7 @@ the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
 | `make mutants` | Applies each row of the mutant table to a copy of the tree and runs its test |
 | `make model` | Runs the Murphi models in `model/`, outside CI |
 | `make synth` | Synthesizes the full-size design for ASAP7 and times it at the slow corner, or one unit on its own with `SYNTH_TOP=pbm_replenish` (any module name), and writes `build/synth/TOP/report.txt` |
+| `make synth-report` | Buffers and times the netlist of the last `make synth` run again, with the same `SYNTH_TOP` |
 | `make format`, `make format-check` | Formats the RTL with Verible, or checks it |
 
 CI (`.ci/run`) runs `make lint elab mutants test`. You can run a subset of the tests
