@@ -450,12 +450,15 @@ module pbm_replenish
                     detach && event_counted && (event_participant == participant_t'(flush_i.queue)))
 
   // Every participant with uncovered requests has a first leader, and every
-  // first leader lies within one lap of the newest slot.
+  // first leader lies within one lap of the newest slot. A flushing queue is
+  // exempt from the lap check. It leaves the tournament at flush start and
+  // keeps its leaders until the detach, which waits for its last request to
+  // leave the delay line, so its first leader can age past a lap unread.
   for (genvar index = 0; index < PARTICIPANTS; index++) begin : g_invariants
     `PBM_ASSERT(key_matches_deficit_a,
                 lists_checked |-> (key_valid[index] == (deficit_q[index] > 0)))
     `PBM_ASSERT(key_within_lap_a,
-                lists_checked && key_valid[index] |->
+                lists_checked && key_valid[index] && !flushing[index] |->
                 (({lap_q, newest_slot_q} - key[index]) < list_key_t'(DELAY_SLOTS)))
   end
 `endif
