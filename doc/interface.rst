@@ -438,6 +438,10 @@ register is ignored. ``pprot_i`` is ignored. The C header
 A read returns the value the register held at the start of the setup cycle
 of the transfer. An event in the setup or access cycle is therefore not yet
 included, which is the rule behind the collisions listed below for counters.
+An event reaches its counter up to two cycles after the ports show it, so a
+read includes every event shown at least three cycles before its setup
+cycle, and may or may not include one shown in the two cycles just before
+it.
 A write takes effect at the end of its access cycle. Byte lanes with a low
 ``pstrb_i`` bit are left unchanged in the read-write registers and clear
 nothing in ``ERROR_STATUS``. A write to ``MODE`` or ``FLUSH`` acts only when

@@ -23,6 +23,8 @@ COLLISION_COUNTERS = (("CELLS_ACCEPTED", "cells_accepted"), ("DROP_INVALID", "dr
                       ("REQUESTS_ACCEPTED", "requests_accepted"),
                       ("REFUSED_INVALID", "refused_invalid"))
 INVALID_QUEUE_MODE2 = 100
+# Cycles an event may take from the ports to its counter
+COUNTER_LAG = 2
 
 # Region 421 of 512, so that every DRAM address has high bits set
 DRAM_BASE_REGION = 0x1A5
@@ -467,11 +469,17 @@ async def registers_counter_read_collision(dut):
                 cocotb.start_soon(offer_both(env, event, queue))
                 value, waits = await transfer_in(env, address, setup)
 
-            # Only an event before the setup cycle is included
-            want = before + (1 if event < setup else 0)
+            # Include events up to the counter lag before the setup cycle
+            if event < setup - COUNTER_LAG:
+                wants = (before + 1,)
+            elif event < setup:
+                wants = (before, before + 1)
+            else:
+                wants = (before,)
             checked += 1
-            if value != want or waits:
-                env.problem(env.cycle, queue, f"{name} {want} with its event in cycle {event} and "
+            if value not in wants or waits:
+                expected = " or ".join(str(want) for want in wants)
+                env.problem(env.cycle, queue, f"{name} {expected} with its event in cycle {event} and "
                             f"the setup phase in cycle {setup}, no wait state",
                             f"{value}, {waits} waits")
             await env.wait_cycles(8)

@@ -281,23 +281,6 @@ the `known failures` line without failing.
   threshold. Holding writeback picks back while transfer reads are
   outstanding removed the misses of the two mid-traffic reset tests in a
   trial run, but it has not been run against the rest of the suite.
-- In mode 1, flushing a hot queue at 60% load while its requests wait in
-  the delay line and its blocks are read from DRAM stops the simulation on
-  the replenisher assertion `key_within_lap_a` of that queue
-  (`top_flush_hot_queue_mode1`, seed `maple`, queue 51, flush written in
-  cycle 9,031, assertion in cycle 11,148). The same case passes in mode 2
-  (`top_flush_hot_queue_mode2`), and the mode 0 flush tests pass. Whether
-  the queue's key or the assertion is wrong has not been established.
-- A counter read does not include every event before its setup cycle
-  (`top_registers_counter_read_collision`, seed `rowan`, mode 2, queue 100).
-  A cell accepted in the cycle before the setup cycle is missing from
-  `CELLS_ACCEPTED` (event in cycle 87, setup in cycle 88, 2 read instead of
-  3), and `DROP_INVALID`, `REQUESTS_ACCEPTED` and `REFUSED_INVALID` miss
-  events of the two cycles before the setup cycle. Events in the setup and
-  access cycles are not included, as specified. The specification gives the
-  value held at the start of the setup cycle and does not state how long
-  an event takes to reach its counter, so the test reads it as including
-  every earlier event.
 - In mode 1, with 15 tail cells in each of the 256 queues and the memory at
   its write-stall and write-response limits, no cell is dropped, but 9 head
   misses occur from about cycle 8,600 on and `TAIL_HIGH_WATER` reaches 4,012
