@@ -34,7 +34,7 @@ says so.
      - Head cell RAM in two halves by slot parity. A transfer takes its slot
        in the half that no landing writes in that cycle, and RREADY stays
        high.
-     - ``top_dr2_read_transfer_phases_mode0``: passing. ``_mode1``: failing, head misses (DR-21, known issue)
+     - ``top_dr2_read_transfer_phases_mode0`` and ``_mode1``: passing
    * - DR-3
      - A block is written, granted before its BRESP, and transferred from the
        retained copies. The BRESP arrives during the transfer and frees the
@@ -181,7 +181,7 @@ A second reading of the plan against the requirements found the cases below.
      - The contract limits AWREADY and WREADY stalls to 16 consecutive
        cycles and 16 cycles in any 1,024-cycle window. The tail bound counts
        them and the testbench memory applies the limit.
-     - contract rule in the specification; the testbench memory applies it in every top-level run, and the tail bound in the README counts it. ``top_dr17_write_stalls_full_tail_mode1``: no tail overflow, but head misses and a tail high water above the derived bound (known issue)
+     - contract rule in the specification; the testbench memory applies it in every top-level run, and the tail bound in the README counts it. ``top_dr17_write_stalls_full_tail_mode1``: passing
    * - DR-18
      - Queue 0's only DRAM block is consumed by a grant, which empties the
        chain and releases page P before the read of that block is issued. The
@@ -242,16 +242,21 @@ The cases below were found while the design was built and tested.
        cells waiting for their reads, and a picked transfer that finds no
        room is dropped and picked again much later. Queue 329 is granted at
        cycle 15,632 and its transfer starts at 17,108, and its requests miss.
-       Mode 1 with alternating read and transfer phases at the maximum
-       memory latency misses the same way.
+       Mode 1 misses the same way with alternating read and transfer phases
+       at the maximum memory latency, after a fill from random state, and with
+       15 tail cells in each of 256 queues and write stalls at the contract
+       limit.
      - head miss
-     - Not fixed. Writeback picks are to wait while transfer reads are
-       outstanding, since writeback has only to keep pace with arrivals over
-       time. A trial of that rule removed the misses of the mid-traffic
-       reset tests and has not been run against the rest of the suite.
+     - A writeback pick waits while a transfer or claim read is outstanding
+       or a transfer is being sized, so transfers find no writeback queued
+       ahead of them. Writeback has only to keep pace with arrivals over
+       time. Above ``HIGH_WATERMARK`` one picked block may still wait for the
+       port, so writeback never stops there.
      - ``top_reset_mid_traffic_mode0``, ``_mode2``,
        ``top_reset_replayed_responses``, ``top_reset_random_point_mode0``,
-       ``top_dr2_read_transfer_phases_mode1``: failing (known issues)
+       ``top_dr2_read_transfer_phases_mode0`` and ``_mode1``,
+       ``top_random_initial_state_mode1`` (seed ``myrtle``),
+       ``top_dr17_write_stalls_full_tail_mode1``: passing
    * - DR-22
      - ``PAGE_LIMIT`` is 8 on a DRAM of 8 pages. The allocator keeps at most
        8 pages in use but takes new page numbers from a never-used counter

@@ -20,6 +20,7 @@ module pbm_tail_picks
     input block_cells_t block_cells_i,
     input logic         grantless_i,
     input logic         writeback_active_i,
+    input logic         above_high_i,
     input flush_state_t flush_i,
 
     input logic [MAX_QUEUES-1:0] writeback_ready_i,
@@ -46,6 +47,9 @@ module pbm_tail_picks
     input logic        write_start_i,
     input logic        append_fail_i,
     input logic        cell_job_ready_i,
+    input logic        cell_job_valid_i,
+    input ring_count_t cell_job_cells_i,
+    input logic        cell_data_valid_i,
     input ring_count_t ring_available_i,
 
     output logic   pick_go_o,
@@ -80,6 +84,9 @@ module pbm_tail_picks
   logic pick_go;
   backoff_t backoff_q;
   ahead_t ahead_q;
+  ahead_t ahead_limit;
+  ring_count_t cell_reads_q;
+  logic transfer_waiting;
 
   // Transfer picks
   logic transfer_pick_valid;
@@ -132,10 +139,26 @@ module pbm_tail_picks
       || (last_credit_valid_q && last_credit_queue_q == pick1_queue_q);
   assign pick_flushing = flushing(pick1_queue_q);
 
+  // Give transfers the tail read port
+  // The port runs nearly full at line rate and serves its jobs in order, so
+  // transfers that share it evenly with writeback fall hundreds of cycles
+  // behind their grants. Writeback has only to keep pace with arrivals over
+  // time, so no block is picked while a cell read of a transfer or claim is
+  // outstanding or a transfer is about to go. Above the high watermark one
+  // block may still run ahead, so writeback never stops outright there.
+  assign transfer_waiting = cell_reads_q != '0 || (transfer1_valid_q && transfer1_cells_q != '0);
+
+  always_comb begin
+    ahead_limit = ahead_t'(WRITE_AHEAD);
+    if (transfer_waiting) begin
+      ahead_limit = above_high_i ? ahead_t'(1) : '0;
+    end
+  end
+
   // Writeback runs at most WRITE_AHEAD blocks ahead of its pops, so the
   // ordered read queue never holds more than a few blocks of writeback in
   // front of a transfer.
-  assign pick_room = table_ready_i && request_ready_i && ahead_q != ahead_t'(WRITE_AHEAD)
+  assign pick_room = table_ready_i && request_ready_i && ahead_q < ahead_limit
       && backoff_q == '0 && !writes_stopped_i;
   assign pick_go = pick1_valid_q && pick1_full_q && pick1_credit_q && !pick_conflict
       && !pick_flushing && writeback_active_i && pick_room && !clear_i;
@@ -205,6 +228,7 @@ module pbm_tail_picks
       last_credit_queue_q   <= '0;
       backoff_q             <= '0;
       ahead_q               <= '0;
+      cell_reads_q          <= '0;
     end else begin
       pick1_valid_q <= writeback_pick_valid && !clear_i;
       pick1_queue_q <= writeback_pick_queue;
@@ -222,9 +246,12 @@ module pbm_tail_picks
       last_credit_valid_q <= credit_valid_i;
       last_credit_queue_q <= decide_queue_i;
       if (clear_i) begin
-        ahead_q <= '0;
+        ahead_q      <= '0;
+        cell_reads_q <= '0;
       end else begin
         ahead_q <= ahead_q + ahead_t'(pick_go) - ahead_t'(write_start_i) - ahead_t'(append_fail_i);
+        cell_reads_q <= cell_reads_q + (cell_job_valid_i ? cell_job_cells_i : '0)
+            - ring_count_t'(cell_data_valid_i);
       end
       // A failed append means no page was free, so picks pause for a while
       // rather than repeat the request at once.
@@ -253,6 +280,8 @@ module pbm_tail_picks
 
   // Assertions
   `PBM_ASSERT(ahead_range_a, ahead_q <= ahead_t'(WRITE_AHEAD))
+  `PBM_ASSERT(cell_reads_range_a, cell_reads_q <= ring_count_t'(RING_ENTRIES))
+  `PBM_ASSERT_NEVER(cell_reads_underflow_a, cell_data_valid_i && cell_reads_q == '0)
   `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start_i) + ahead_t'(append_fail_i))
   `PBM_COVER(grantless_c, transfer_go && !transfer1_credit_q)
 

@@ -218,11 +218,15 @@ grant repays them, so the argument does not cover them (see Known issues).
 
 Above `HIGH_WATERMARK` (3,072 at reset) every queue with at least b unwritten
 cells and no credit is ready for writeback. Below it, a queue with nothing in
-DRAM and uncovered requests is held back. The tail grows only while the
-writer has no full block to write or cannot write it. With no full block
-waiting, every queue holds at most b - 1 unwritten cells, so the unwritten
-cells number at most the larger of Q(b-1) and `HIGH_WATERMARK`. The other
-terms come from the RTL pipeline depths and the memory controller contract.
+DRAM and uncovered requests is held back. A writeback pick also waits
+while a transfer or claim read is outstanding, except that above
+`HIGH_WATERMARK` one block may still be queued. The port then pops cells for
+transfers, which free their slots at once, so the wait adds no term. The
+tail grows only while the writer has no full block to write or cannot write
+it. With no full block waiting, every queue holds at most b - 1 unwritten
+cells, so the unwritten cells number at most the larger of Q(b-1) and
+`HIGH_WATERMARK`. The other terms come from the RTL pipeline depths and the
+memory controller contract.
 
 | Term | Cells | Mode 0 | Mode 1 | Mode 2 |
 |---|---|---|---|---|
@@ -264,28 +268,6 @@ Every item below is open. Each failing test stays in the suite, marked in its
 `tests.toml` as a known failure with its reason, so `make test` reports it on
 the `known failures` line without failing.
 
-- Head misses remain in traffic that the specification allows: with reads
-  and transfers in alternating phases at the maximum memory latency in mode 1
-  (`top_dr2_read_transfer_phases_mode1`), and one or two misses several
-  thousand cycles after a reset in mid-traffic (`top_reset_mid_traffic_mode0`,
-  `_mode2`, which runs mode 0 after the reset, `top_reset_replayed_responses`
-  and `top_reset_random_point_mode0`). Traces of all four show one cause. The
-  tail read port serves writeback and transfers through one ordered job
-  queue and is busy in 96% to 98% of cycles. Transfers get half to three
-  quarters of it, the append ring fills with transfer cells waiting for
-  their reads, and a picked transfer that finds no room is dropped and only
-  picked again much later. The cells of a credit grant then reach the head
-  400 to 1,500 cycles after the grant (queue 329 is granted at cycle 15,632
-  and its transfer starts at 17,108). The reset tests refill for only 2,000
-  cycles, so most grants give credit while writeback runs above the lazy
-  threshold. Holding writeback picks back while transfer reads are
-  outstanding removed the misses of the two mid-traffic reset tests in a
-  trial run, but it has not been run against the rest of the suite.
-- In mode 1, with 15 tail cells in each of the 256 queues and the memory at
-  its write-stall and write-response limits, no cell is dropped, but 9 head
-  misses occur from about cycle 8,600 on and `TAIL_HIGH_WATER` reaches 4,012
-  against the derived bound of 4,002 (`top_dr17_write_stalls_full_tail_mode1`,
-  seed `fennel`).
 - The specification does not say how the cells of a block whose write
   response never came leave. The design reads the block back and sends its
   cells poisoned (`top_dr8_missing_write_response`), and the testbench
@@ -313,23 +295,25 @@ the `known failures` line without failing.
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
   DR-12, DR-15 and DR-16 runs.
-- `top_random_initial_state_mode1` with seed `myrtle` passed before the
-  latest changes to the tail writer, egress and lookahead and now shows one
-  head miss: output 1,261 of queue 138 is due at cycle 6,444 and leaves at
-  6,502, with `deq_ready_o` low for 59 cycles. The seed runs as its own
-  entry, `top_random_initial_state_mode1_myrtle`, marked as a known failure.
-  The change that brought it has not been found yet; the latency cover of
-  this run is 2,526 advance cycles, and it is likely the same cause as the
-  misses above.
 - The latency cover L = 208 is exceeded. The simulation-only checker
   `pbm_cover_checker` measures, for every cell of a grant, the advance
   cycles from the decision to the cell being visible to egress, and every
   top-level run in modes 0 and 1 logs the largest figure (`make test`, the
-  `latency cover:` line). The use case 1 runs reach 135 to 193 in mode 0 and
-  158 to 320 in mode 1 (`top_uc1_mode1_fill_drain`, with no head miss), the
-  DR-10 fill-and-drain runs 204 and 664, and the runs that start from random
-  state, from a reset in mid-traffic or with alternating read and transfer
-  phases 1,555 to 4,519. The checker stamps each grant with the latest
+  `latency cover:` line). The use case 1 runs reached 135 to 193 in mode 0
+  and 158 to 320 in mode 1, and the DR-10 fill-and-drain runs 204 and 664,
+  before writeback was held back for transfers. Since then
+  `top_uc1_mode0_uniform` reaches 123, `top_uc1_mode1_fill_drain` 158, the
+  runs after a reset in mid-traffic 155 to 380, the alternating read and
+  transfer phases 258 in mode 0 and 413 in mode 1,
+  `top_dr17_write_stalls_full_tail_mode1` 3,177 and
+  `top_random_initial_state_mode1` with seed `myrtle` 2,073, all without a
+  head miss. In the `myrtle` run the tail read port reads a transfer cell in
+  every cycle from 5,600 to 6,520 with the append ring full, so the cells
+  granted from the tail backlog of the fill reach the head at one per cycle.
+  In the mode 1 phases run, in the 321 cycles before the worst grant's last
+  cell, the port reads 247 cells and frees 74 retained slots, because no
+  writeback pop runs to carry the releases while transfers wait. The checker
+  stamps each grant with the latest
   decision period, which is right only if every decision completes within b
   advance cycles, and how much of the excess is real has not been
   established. The concurrent assertion on the budget is compiled only with
@@ -362,8 +346,8 @@ the `known failures` line without failing.
   copies, and the tail read port has room for about 2.3% of cells re-read at
   97.7% load. When partial blocks hold the tail above `HIGH_WATERMARK` and
   every active queue is requested as soon as its cells arrive, 15.7% of
-  cells are claimed and 6.9% re-read, the tail overflows (1,009 cells
-  dropped) and 56 head misses follow (`top_tail_claims_every_queue_chased`,
+  cells are claimed and 6.9% re-read, the tail overflows (655 cells
+  dropped) and 44 head misses follow (`top_tail_claims_every_queue_chased`,
   seed `dogwood`). With the deep queues requested 256 cells behind their
   arrivals, 16% to 17% of cells are claimed but most claims share the
   writeback's pops, 0.12% to 0.20% are re-read, and `TAIL_HIGH_WATER` stays
