@@ -770,17 +770,95 @@ allocations for waits, which are not derived from a worst case.
 The sum is 203 cycles against L = 208, which leaves 5 cycles unallocated.
 
 The simulation-only checker ``pbm_cover_checker`` in ``pbm_top`` measures the
-path in every top-level run in the lookahead modes. It stamps each grant with
-the advance cycle of the request event that ended its decision period, and a
-cell committed after its grant with the advance cycle of its commit. A
-transferred cell is measured as it is appended and a block cell as it lands.
+path of every cell in the lookahead modes. It counts advance cycles as the
+delay line does, one for each request event passed to the replenisher,
+phantom events included, so a cycle in which egress backpressure holds the
+line is not counted. The figure of a cell is the number of advance cycles
+after the request event that ended its grant's decision period, up to and
+including the cycle in which egress can see the cell. A transferred cell is
+visible when head egress accepts its append, and a block cell when its
+landing is written.
+
+The checker reads the event count when the replenisher launches a decision
+and gives it to the grant that the decision makes. This is exact because
+only one decision is in the tournament at a time, which the checker asserts
+(``decision_unmatched_a``). A queue's cells are matched to its grants in
+order, b cells to a grant. A cell that is committed after its grant is
+counted from its commit, because its request cannot come earlier.
+
 The checker keeps the largest figure in ``worst_q`` and the number of cells
 over L in ``over_q``, and the testbench logs both at the end of every run.
-It stops measuring at a read time-out, a contract violation, or a late
+At the end of the simulation the checker also prints the worst transferred
+cell, the worst block cell and the worst cell committed after its grant,
+each with the advance cycles from its decision to its grant, reservation,
+read command and visibility, and the longest of each step over the run. It
+stops measuring at a read time-out, a contract violation, or a late
 response more than 257 cycles after reset, because the memory has then
 broken its contract. The assertion ``latency_cover_a`` (no cell over L) is
-compiled only with ``PBM_CHECK_LATENCY_COVER`` defined, because the design
-as built exceeds L (see the README, Known issues).
+compiled only with ``PBM_CHECK_LATENCY_COVER`` defined, because runs that
+the specification allows exceed L (see the README, Known issues).
+
+The table gives the figures of ``make test`` in advance cycles, measured
+before writeback picks were held back while a transfer read is outstanding.
+The README gives the figures since. In every run a grant follows its
+decision by at most 6 advance cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 12 30
+
+   * - Test
+     - Block cells
+     - Transferred cells
+     - Committed after the grant
+     - Longest steps
+   * - ``top_uc1_mode0_uniform``
+     - 135
+     - at most 76
+     - 62
+     - grant to reservation 62, read command to landing 99
+   * - ``top_uc1_mode0_hot_spot``
+     - 142
+     - at most 81
+     - 73
+     - grant to reservation 68, read command to landing 104
+   * - ``top_uc1_mode1_hot_spot``
+     - 172
+     - at most 133
+     - 111
+     - grant to reservation 110, read command to landing 124
+   * - ``top_uc1_mode1_fill_drain``
+     - 201
+     - 320 (30 over L)
+     - 308 (32 over L)
+     - grant to transfer 314, grant to reservation 125, read command to
+       landing 130
+   * - ``top_dr2_read_transfer_phases_mode0``
+     - 233 (388 over L)
+     - 1,555 (505 over L)
+     - 994 (159 over L)
+     - grant to transfer 1,549, grant to reservation 99, read command to
+       landing 131
+   * - ``top_reset_mid_traffic_mode0``
+     - 192
+     - 3,999 (3,225 over L)
+     - 3,871 (568 over L)
+     - grant to transfer 3,993, grant to reservation 82, read command to
+       landing 131
+   * - ``top_flush_with_reads_in_flight``
+     - 143
+     - 60
+     - 58
+     - grant to reservation 48, read command to landing 127
+
+In every run the read command follows its reservation by one advance cycle,
+and the read command to landing step holds the memory's 128 cycles. The
+grant to reservation step is the one to compare with the 55 cycles that the
+path table allows for routing, page lookup and the head-append wait. It
+takes up to 125 in use case 1, and the block cells still fit in L because
+the other waits were shorter than their budgets. The excess over L is in
+the step from a credit grant to the transfer of its cells, in the tail
+writer.
 
 **Low-latency path.** In mode 2 the path from a grant to TVALID is longer
 than the request-to-cell delay of 136 cycles (D = 132 plus the 4-cycle egress

@@ -18,6 +18,8 @@ module pbm_cover_checker
     input logic   commit_valid_i,
     input queue_t commit_queue_i,
 
+    input logic   launch_i,
+    input logic   decision_valid_i,
     input logic   grant_valid_i,
     input queue_t grant_queue_i,
 
@@ -45,19 +47,47 @@ module pbm_cover_checker
 `ifndef SYNTHESIS
   localparam int unsigned GRANT_RING = 256;
   localparam int unsigned BLOCK_RING = 8;
+  localparam int unsigned PATHS = 3;
   localparam int unsigned LATE_RESPONSE_WINDOW = QUARANTINE_CYCLES + READ_DEADLINE;
 
   typedef logic [$clog2(BLOCK_RING)-1:0] block_pointer_t;
 
-  // Time is counted in advance cycles, one per request event. A grant is
-  // stamped with the event that ended its decision period, and a cell that
-  // was committed after its grant with its commit instead, because the cover
-  // can only start once the cell exists.
+  // A point in time, in advance cycles and in simulation time
+  typedef struct packed {
+    logic [63:0] advance;
+    logic [63:0] stamp;
+  } moment_t;
+
+  typedef enum logic [1:0] {
+    PATH_TRANSFER,
+    PATH_BLOCK,
+    PATH_LATE_COMMIT
+  } path_e;
+
+  // Steps of one measured cell
+  typedef struct packed {
+    path_e path;
+    queue_t queue;
+    logic [31:0] index;
+    moment_t decision;
+    moment_t grant;
+    moment_t start;
+    moment_t reserve;
+    moment_t read;
+    moment_t visible;
+  } trace_t;
+
+  // Time is counted in advance cycles, one per request event of the delay
+  // line, phantom events included. A decision is stamped with the event that
+  // ended its decision period, at the launch of its tournament, and its grant
+  // carries that stamp. A cell that was committed after its grant starts at
+  // its commit instead, because the cover cannot start before the cell exists.
+  // A cell ends at the cycle it becomes visible to egress: a transferred cell
+  // at its head append, a block cell at its landing.
   logic ecqf;
   int unsigned block_cells;
   int unsigned block_shift;
   logic period_end;
-  longint unsigned now;
 
   // Measured figures, read by the testbench at the end of a run
   /* verilator lint_off UNUSEDSIGNAL */
@@ -68,20 +98,41 @@ module pbm_cover_checker
   logic faulted_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Worst cell and cells over the cover of each path
+  int unsigned path_worst_q[PATHS];
+  trace_t path_trace_q[PATHS];
+  longint unsigned path_cells_q[PATHS];
+  longint unsigned path_over_q[PATHS];
+
+  // Longest step of each kind over the run
+  longint unsigned longest_tournament_q;
+  longint unsigned longest_transfer_q;
+  longint unsigned longest_late_q;
+  longint unsigned longest_reserve_q;
+  longint unsigned longest_read_cmd_q;
+  longint unsigned longest_read_q;
+
   longint unsigned advance_q;
-  longint unsigned period_stamp_q;
+  moment_t period_stamp_q;
+  moment_t decision_stamp_q;
+  logic deciding_q;
+  logic decision_unmatched_q;
   int unsigned phase_q;
   int unsigned since_reset_q;
-  longint unsigned grant_stamp_q[MAX_QUEUES][GRANT_RING];
+  moment_t grant_decision_q[MAX_QUEUES][GRANT_RING];
+  moment_t grant_moment_q[MAX_QUEUES][GRANT_RING];
   int unsigned granted_q[MAX_QUEUES];
   int unsigned committed_q[MAX_QUEUES];
   int unsigned appended_q[MAX_QUEUES];
-  longint unsigned late_stamp_q[longint unsigned];
+  moment_t late_stamp_q[longint unsigned];
   logic [CELL_SLOTS-1:0] owned_q;
   queue_t owner_queue_q[CELL_SLOTS];
   int unsigned owner_index_q[CELL_SLOTS];
+  moment_t owner_reserve_q[CELL_SLOTS];
+  moment_t owner_read_q[CELL_SLOTS];
   queue_t block_queue_q[BLOCK_RING];
   int unsigned block_index_q[BLOCK_RING];
+  moment_t block_reserve_q[BLOCK_RING];
   int unsigned block_count_q;
   block_pointer_t block_head_q;
 
@@ -96,29 +147,82 @@ module pbm_cover_checker
   assign block_cells = int'(block_cells_i);
   assign block_shift = int'(block_shift_i);
   assign period_end = request_valid_i && ecqf && !clear_i && (phase_q == block_cells - 1);
-  assign now = advance_q + longint'(request_valid_i);
+
+  // Sample the present moment, counting this cycle's request event. Time is
+  // taken only at events, so that nothing in the checker toggles while the
+  // block is quiet.
+  function automatic moment_t now();
+    moment_t moment;
+    moment.advance = advance_q + longint'(request_valid_i);
+    moment.stamp   = $time;
+    return moment;
+  endfunction
 
   function automatic longint unsigned cell_key(queue_t queue, int unsigned index);
     return (longint'(queue) << 32) | longint'(index);
   endfunction
 
+  function automatic longint unsigned span(longint unsigned from, longint unsigned to);
+    return (to > from) ? to - from : 0;
+  endfunction
+
+  function automatic longint unsigned larger(longint unsigned left, longint unsigned right);
+    return (left > right) ? left : right;
+  endfunction
+
   // Measure a cell as it becomes visible to egress
-  function automatic void see_cell(queue_t queue, int unsigned index);
+  function automatic void see_cell(queue_t queue, int unsigned index, path_e path, moment_t reserve,
+                                   moment_t read);
     longint unsigned key;
-    longint unsigned stamp;
+    trace_t trace;
     int unsigned grant;
     int unsigned latency;
-    key   = cell_key(queue, index);
+    key = cell_key(queue, index);
     grant = index >> block_shift;
+    trace.path = path;
+    trace.queue = queue;
+    trace.index = index;
+    trace.decision = grant_decision_q[queue][grant%GRANT_RING];
+    trace.grant = grant_moment_q[queue][grant%GRANT_RING];
+    trace.start = trace.decision;
+    trace.reserve = reserve;
+    trace.read = read;
+    trace.visible = now();
     if (late_stamp_q.exists(key)) begin
-      stamp = late_stamp_q[key];
+      trace.start = late_stamp_q[key];
+      trace.path  = PATH_LATE_COMMIT;
       late_stamp_q.delete(key);
-    end else begin
-      stamp = grant_stamp_q[queue][grant%GRANT_RING];
     end
-    latency = int'(now - stamp);
+    latency = int'(span(trace.start.advance, trace.visible.advance));
     ungranted_q = ungranted_q || (grant >= granted_q[queue]) ||
         (granted_q[queue] - grant > GRANT_RING);
+
+    // Worst of the path
+    if (!faulted_q) begin
+      path_cells_q[trace.path]++;
+      if (latency > LATENCY_COVER) begin
+        path_over_q[trace.path]++;
+      end
+      if (latency > path_worst_q[trace.path]) begin
+        path_worst_q[trace.path] = latency;
+        path_trace_q[trace.path] = trace;
+      end
+    end
+
+    // Step lengths
+    longest_tournament_q =
+        larger(longest_tournament_q, span(trace.decision.advance, trace.grant.advance));
+    if (trace.path == PATH_LATE_COMMIT) begin
+      longest_late_q = larger(longest_late_q, longint'(latency));
+    end else if (path == PATH_TRANSFER) begin
+      longest_transfer_q =
+          larger(longest_transfer_q, span(trace.grant.advance, trace.visible.advance));
+    end else begin
+      longest_reserve_q = larger(longest_reserve_q, span(trace.grant.advance, reserve.advance));
+      longest_read_cmd_q = larger(longest_read_cmd_q, span(reserve.advance, read.advance));
+      longest_read_q = larger(longest_read_q, span(read.advance, trace.visible.advance));
+    end
+
     if (!visible_q || (latency > latency_q)) begin
       latency_q = latency;
       latency_queue_q = queue;
@@ -152,7 +256,10 @@ module pbm_cover_checker
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni || clear_i) begin
       advance_q = 0;
-      period_stamp_q = 0;
+      period_stamp_q = '0;
+      decision_stamp_q = '0;
+      deciding_q = 1'b0;
+      decision_unmatched_q = 1'b0;
       phase_q = 0;
       for (int unsigned q = 0; q < MAX_QUEUES; q++) begin
         granted_q[q]   = 0;
@@ -175,6 +282,18 @@ module pbm_cover_checker
         over_q = 0;
         faulted_q = 1'b0;
         since_reset_q = 0;
+        for (int unsigned path = 0; path < PATHS; path++) begin
+          path_worst_q[path] = 0;
+          path_trace_q[path] = '0;
+          path_cells_q[path] = 0;
+          path_over_q[path]  = 0;
+        end
+        longest_tournament_q = 0;
+        longest_transfer_q = 0;
+        longest_late_q = 0;
+        longest_reserve_q = 0;
+        longest_read_cmd_q = 0;
+        longest_read_q = 0;
       end
     end else begin
       queue_t queue;
@@ -183,17 +302,31 @@ module pbm_cover_checker
       latency_q = 0;
       ungranted_q = 1'b0;
       block_mismatch_q = 1'b0;
+      decision_unmatched_q = 1'b0;
       if (since_reset_q < LATE_RESPONSE_WINDOW) begin
         since_reset_q++;
       end
 
-      // Stamp grants with their decision period
+      // Stamp a decision at its launch and hand the stamp to its grant
+      // One decision is in the tournament at a time, and a period that ends
+      // while it is there belongs to the next launch.
+      if (ecqf && decision_valid_i) begin
+        decision_unmatched_q = !deciding_q;
+        deciding_q = 1'b0;
+      end
       if (grant_valid_i && ecqf) begin
-        grant_stamp_q[grant_queue_i][granted_q[grant_queue_i]%GRANT_RING] = period_stamp_q;
-        granted_q[grant_queue_i]++;
+        queue = grant_queue_i;
+        grant_decision_q[queue][granted_q[queue]%GRANT_RING] = decision_stamp_q;
+        grant_moment_q[queue][granted_q[queue]%GRANT_RING] = now();
+        granted_q[queue]++;
+      end
+      if (launch_i && ecqf) begin
+        decision_unmatched_q = decision_unmatched_q || deciding_q;
+        decision_stamp_q = period_stamp_q;
+        deciding_q = 1'b1;
       end
       if (period_end) begin
-        period_stamp_q = now;
+        period_stamp_q = now();
       end
       if (request_valid_i && ecqf) begin
         phase_q = (phase_q == block_cells - 1) ? 0 : phase_q + 1;
@@ -203,7 +336,7 @@ module pbm_cover_checker
       if (commit_valid_i && ecqf) begin
         queue = commit_queue_i;
         if (committed_q[queue] < granted_q[queue] * block_cells) begin
-          late_stamp_q[cell_key(queue, committed_q[queue])] = now;
+          late_stamp_q[cell_key(queue, committed_q[queue])] = now();
         end
         committed_q[queue]++;
       end
@@ -212,12 +345,13 @@ module pbm_cover_checker
       if (append_valid_i && append_ready_i && ecqf) begin
         queue = append_queue_i;
         if (append_kind_i == APPEND_CELL) begin
-          see_cell(queue, appended_q[queue]);
+          see_cell(queue, appended_q[queue], PATH_TRANSFER, now(), now());
           appended_q[queue]++;
         end else begin
           tail = block_head_q + block_pointer_t'(block_count_q);
           block_queue_q[tail] = queue;
           block_index_q[tail] = appended_q[queue];
+          block_reserve_q[tail] = now();
           block_count_q++;
           appended_q[queue] += block_cells;
         end
@@ -232,6 +366,8 @@ module pbm_cover_checker
             owned_q[read_cmd_slots_i[i]] = 1'b1;
             owner_queue_q[read_cmd_slots_i[i]] = block_queue_q[block_head_q];
             owner_index_q[read_cmd_slots_i[i]] = block_index_q[block_head_q] + i;
+            owner_reserve_q[read_cmd_slots_i[i]] = block_reserve_q[block_head_q];
+            owner_read_q[read_cmd_slots_i[i]] = now();
           end
           block_head_q++;
           block_count_q--;
@@ -240,7 +376,8 @@ module pbm_cover_checker
 
       // Measure landed cells
       if (landing_valid_i && owned_q[landing_slot_i]) begin
-        see_cell(owner_queue_q[landing_slot_i], owner_index_q[landing_slot_i]);
+        see_cell(owner_queue_q[landing_slot_i], owner_index_q[landing_slot_i], PATH_BLOCK,
+                 owner_reserve_q[landing_slot_i], owner_read_q[landing_slot_i]);
         owned_q[landing_slot_i] = 1'b0;
       end
 
@@ -274,22 +411,55 @@ module pbm_cover_checker
   end
   /* verilator lint_on BLKSEQ */
 
-  // The cover is exceeded on the design as built (see README, Known issues),
-  // so the check is compiled only on request and the figures are logged.
+  function automatic longint after(longint unsigned from, longint unsigned to);
+    return longint'(to) - longint'(from);
+  endfunction
+
+  // Report where the worst cell of each path spent its time
+  final begin
+    for (int unsigned path = 0; path < PATHS; path++) begin
+      trace_t trace;
+      longint unsigned origin;
+      trace  = path_trace_q[path];
+      origin = trace.decision.advance;
+      if (path_cells_q[path] != 0) begin
+        $display("latency cover: %s cells %0d, worst %0d, %0d over %0d, queue %0d cell %0d",
+                 trace.path.name(), path_cells_q[path], path_worst_q[path], path_over_q[path],
+                 LATENCY_COVER, trace.queue, trace.index);
+        $display("latency cover: %s worst decision at advance %0d (%0t), grant %0d later",
+                 trace.path.name(), origin, trace.decision.stamp, after(origin, trace.grant.advance
+                 ));
+        $display("latency cover: %s worst start %0d, reservation %0d, read %0d, visible %0d",
+                 trace.path.name(), after(origin, trace.start.advance), after(origin,
+                                                                              trace.reserve.advance
+                 ), after(origin, trace.read.advance), after(origin, trace.visible.advance));
+      end
+    end
+    $display("latency cover: longest decision to grant %0d, grant to transfer %0d, %s %0d",
+             longest_tournament_q, longest_transfer_q, "commit to cell", longest_late_q);
+    $display("latency cover: longest grant to reservation %0d, to read command %0d, %s %0d",
+             longest_reserve_q, longest_read_cmd_q, "to landing", longest_read_q);
+  end
+
+  // Runs in which the memory keeps its contract still exceed the cover (see
+  // README, Known issues), so the check is compiled only on request and the
+  // figures are logged.
 `ifdef PBM_CHECK_LATENCY_COVER
   `PBM_ASSERT(latency_cover_a, visible_q && !faulted_q |-> (latency_q <= LATENCY_COVER))
 `endif
   `PBM_ASSERT_NEVER(cell_ungranted_a, ungranted_q)
   `PBM_ASSERT_NEVER(block_order_a, block_mismatch_q)
+  `PBM_ASSERT_NEVER(decision_unmatched_a, decision_unmatched_q)
   `PBM_ASSERT(block_ring_a, block_count_q <= BLOCK_RING)
 `else
   logic unused_inputs;
   assign unused_inputs = ^{policy_i, block_cells_i, block_shift_i, clear_i, request_valid_i,
-                           commit_valid_i, commit_queue_i, grant_valid_i, grant_queue_i,
-                           append_valid_i, append_ready_i, append_kind_i, append_queue_i,
-                           read_cmd_valid_i, read_cmd_ready_i, read_cmd_queue_i, read_cmd_slots_i,
-                           landing_valid_i, landing_slot_i, flush_queue_i, flush_detach_i,
-                           read_timeout_i, contract_violation_i, late_response_i};
+                           commit_valid_i, commit_queue_i, launch_i, decision_valid_i,
+                           grant_valid_i, grant_queue_i, append_valid_i, append_ready_i,
+                           append_kind_i, append_queue_i, read_cmd_valid_i, read_cmd_ready_i,
+                           read_cmd_queue_i, read_cmd_slots_i, landing_valid_i, landing_slot_i,
+                           flush_queue_i, flush_detach_i, read_timeout_i, contract_violation_i,
+                           late_response_i};
 `endif
 
 endmodule

@@ -439,6 +439,8 @@ module pbm_top
       .request_valid_i     (request_valid),
       .commit_valid_i      (commit_valid),
       .commit_queue_i      (commit.queue),
+      .launch_i            (u_replenish.launch),
+      .decision_valid_i    (u_replenish.decision_valid),
       .grant_valid_i       (grant_valid),
       .grant_queue_i       (grant_queue),
       .append_valid_i      (append_valid),

@@ -108,6 +108,7 @@ reordering random within the contract).
 | Head misses, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
 | Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
+| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision | 123 in the mode 0 uniform run and 158 in the mode 1 fill-then-drain run; the other four runs not measured on the present design (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
 | `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,767 and 4,028 | `make test` (`top_uc1_*`) |
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
 | Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all three runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
@@ -149,7 +150,10 @@ is instant. The block changes three things.
    from a decision to a landing that egress can see is 147 cycles as built,
    with 56 cycles budgeted for waits (see "Bounds and latency" in
    `doc/architecture.rst`). At most one request passes per advance cycle, so
-   at most L cells that ECQF counts as gone are still in the head.
+   at most L cells that ECQF counts as gone are still in the head. The
+   largest measured figure is 123 advance cycles in the mode 0 uniform run
+   of use case 1 and 158 in the mode 1 fill-then-drain run, but other runs
+   that the specification allows exceed L (see Known issues).
 3. **Read-out.** One more slot is kept for the cell that egress is reading.
 
 The delay line therefore holds D = (Q+1)(b-1) + 1 + L entries, a cell leaves
@@ -296,12 +300,23 @@ the `known failures` line without failing.
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
   DR-12, DR-15 and DR-16 runs.
 - The latency cover L = 208 is exceeded. The simulation-only checker
-  `pbm_cover_checker` measures, for every cell of a grant, the advance
-  cycles from the decision to the cell being visible to egress, and every
-  top-level run in modes 0 and 1 logs the largest figure (`make test`, the
-  `latency cover:` line). The use case 1 runs reached 135 to 193 in mode 0
-  and 158 to 320 in mode 1, and the DR-10 fill-and-drain runs 204 and 664,
-  before writeback was held back for transfers. Since then
+  `pbm_cover_checker` counts, for every cell in modes 0 and 1, the advance
+  cycles from the request event that ended its grant's decision period to
+  the cycle in which egress can see the cell. It takes the event count when
+  the decision is launched, so every grant carries its own decision's count.
+  Every top-level run logs the largest figure, and the checker prints the
+  worst transferred cell, block cell and cell committed after its grant step
+  by step (`make test`, the `latency cover:` lines). In every run measured a
+  grant follows its decision by 6 advance cycles, fewer than b, so the
+  earlier stamp with the latest decision period gave the same figures, and
+  the excess is real. Before writeback was held back for transfers, block
+  cells stayed within L in use case 1 (at most 142 in mode 0 and 201 in mode
+  1) and the excess lay in the step from a credit grant to the transfer of
+  its cells: 314 of the 320 advance cycles of the worst cell of
+  `top_uc1_mode1_fill_drain`, 1,549 in `top_dr2_read_transfer_phases_mode0`
+  and 3,993 in `top_reset_mid_traffic_mode0`. In that DR-2 run 388 block
+  cells also exceeded L, the worst at 233 with 95 cycles from its grant to
+  its reservation and 131 from its read command to its landing. Since then
   `top_uc1_mode0_uniform` reaches 123, `top_uc1_mode1_fill_drain` 158, the
   runs after a reset in mid-traffic 155 to 380, the alternating read and
   transfer phases 258 in mode 0 and 413 in mode 1,
@@ -312,13 +327,12 @@ the `known failures` line without failing.
   granted from the tail backlog of the fill reach the head at one per cycle.
   In the mode 1 phases run, in the 321 cycles before the worst grant's last
   cell, the port reads 247 cells and frees 74 retained slots, because no
-  writeback pop runs to carry the releases while transfers wait. The checker
-  stamps each grant with the latest
-  decision period, which is right only if every decision completes within b
-  advance cycles, and how much of the excess is real has not been
-  established. The concurrent assertion on the budget is compiled only with
-  `PBM_CHECK_LATENCY_COVER` defined until then. The head bound
-  Q(b-1) + b + L is an argument, not a proof.
+  writeback pop runs to carry the releases while transfers wait. The other
+  use case 1 runs have not been measured since the change. The concurrent
+  assertion `latency_cover_a` is compiled only with
+  `PBM_CHECK_LATENCY_COVER` defined, because runs that the specification
+  allows still exceed L. The head bound Q(b-1) + b + L is an argument, not a
+  proof.
 - M12 (the list flag of a flushed queue in `pbm_tail_lists`) is waived. It
   survives `top_flush_with_reads_in_flight`, `top_flush_racing_transfers`,
   `top_flush_during_write_burst` and `top_tail_write_timeout_then_flush`.
