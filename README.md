@@ -307,12 +307,12 @@ the `known failures` line without failing.
   Every top-level run logs the largest figure, and the checker prints the
   worst transferred cell, block cell and cell committed after its grant step
   by step (`make test`, the `latency cover:` lines). In every run measured a
-  grant follows its decision by 6 advance cycles, fewer than b, so the
-  earlier stamp with the latest decision period gave the same figures, and
-  the excess is real. Before writeback was held back for transfers, block
-  cells stayed within L in use case 1 (at most 142 in mode 0 and 201 in mode
-  1) and the excess lay in the step from a credit grant to the transfer of
-  its cells: 314 of the 320 advance cycles of the worst cell of
+  grant follows its decision by at most 6 advance cycles, fewer than b, so
+  the earlier stamp with the latest decision period gave the same figures,
+  and the excess is real. Before writeback was held back for transfers,
+  block cells stayed within L in use case 1 (at most 142 in mode 0 and 201
+  in mode 1) and the excess lay in the step from a credit grant to the
+  transfer of its cells: 314 of the 320 advance cycles of the worst cell of
   `top_uc1_mode1_fill_drain`, 1,549 in `top_dr2_read_transfer_phases_mode0`
   and 3,993 in `top_reset_mid_traffic_mode0`. In that DR-2 run 388 block
   cells also exceeded L, the worst at 233 with 95 cycles from its grant to
