@@ -110,8 +110,9 @@ says so.
      - missed target
      - Mode 2 takes its winner from the 64-queue subtree (3 stages).
      - ``replenish_mode2_mixed``, ``top_uc1_mode2_*``: passing. The full
-       513-leaf tree on its own has +850 ps of setup slack at the slow
-       corner before placement, and its two-level stages +1,515 ps
+       513-leaf tree on its own has +826.7 ps of setup slack at the slow
+       corner before placement, with its high-fanout nets buffered, on the
+       path through the first two comparator levels
        (``make synth SYNTH_TOP=pbm_tournament``). The full design is not
        yet measured.
    * - DR-12

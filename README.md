@@ -120,9 +120,28 @@ reordering random within the contract).
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 96,462 design signals changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8; no end reached in `top_flush_hot_queue_mode1` (see Known issues) | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
-| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). On their own, before placement, with 750 ps of the clock given to the input ports: `pbm_tournament` (513 leaves) +850 ps, 61,386 cells, 7,221 µm²; `pbm_find_first` (512 requests) +1,032 ps, 4,944 cells, 506 µm²; the read mux of a 4,096 x 1,040 `pbm_ram_1r1w` (544 macros) +1,232 ps to its output | `make synth`, with `SYNTH_TOP=pbm_tournament`, `SYNTH_TOP=pbm_find_first` and `SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"` |
+| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). Units and submodules on their own in the table below | `make synth`, with `SYNTH_TOP` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 26 killed by their tests (each found with `dv/mutants/run.py --against`), 3 proved equivalent by eqy, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against`, `dv/mutants/prove.py` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
+
+### Synthesis by unit
+
+`make synth SYNTH_TOP=NAME` synthesizes one module on its own, with 750 ps of
+the clock taken by the logic outside each input and each output port. Before
+timing, the report buffers the ports and every net over 16 loads or over the
+Liberty slew and capacitance limits with `repair_design`, and adds no wire
+delay, so these figures come before placement. Cells and area count standard
+cells before buffering, and the register-file macros are listed apart.
+
+| `SYNTH_TOP` | Worst setup slack | Cells | Area (µm²) | Macros (µm²) | Worst path |
+|---|---|---|---|---|---|
+| `pbm_mem_port` | +820.6 ps | 31,272 | 4,654 | 3 (826) | `cfg_i` to the read retirement flops, 19 levels |
+| `pbm_regs` | +524.0 ps | 5,297 | 793 | none | `pwrite_i` to `flush_queue_o`, 9 levels |
+| `pbm_page_alloc` | -373.0 ps | 43,581 | 5,325 | 260 (71,549) | `read_retired_i` through `pbm_page_release` to `link_hit_q`, 33 levels |
+| `pbm_ram_1r1w`, 4,096 x 1,040 | +684.2 ps | 64,147 | 6,075 | 544 (149,702) | `read_addr_i` through a 5-level buffer tree to the 544 macro address pins; the read mux to `read_data_o` has +1,207.9 ps |
+| `pbm_tournament` (513 leaves) | +826.7 ps | 61,386 | 7,221 | none | `leaf_key_i` through the first two comparator levels to the first stage flops, 18 levels |
+| `pbm_find_first` (512 requests) | +1,005.8 ps | 4,944 | 506 | none | `request_i` to the chosen index, 15 levels |
+| `pbm_lookahead`, `pbm_replenish`, `pbm_ingress`, `pbm_tail_writer`, `pbm_head_egress`, `pbm_top` | not finished (see Known issues) | | | | |
 
 ## Bounds and delays
 
@@ -368,13 +387,22 @@ the `known failures` line without failing.
   at 3,287 to 3,302 (`top_dr3_bresp_*_during_claimed_transfer`). No bound on
   the re-read share of the use case 1 patterns has been derived, and the
   design has no path that sends a claimed block without a second tail read.
-- `make synth` has not yet finished for the full design, nor for
-  `pbm_replenish` on its own, where ABC mapped the leader lists for over 45
-  minutes on a loaded machine. The setup slack, cell count and area of the
-  design are therefore not measured, and neither are the landing and egress
-  paths. Only the tournament, the round-robin find-first and the 4,096-cell
-  RAM wrapper have been timed, each on its own (see Measured results). In
-  the RAM wrapper every address bit drives 544 macro pins from one port with
-  no buffer tree before placement, and misses by 7,003 ps. Layout must
-  buffer these nets, or the wrapper must register a copy of the address for
-  each bank.
+- `make synth` has not finished for the full design, nor for
+  `pbm_lookahead`, `pbm_replenish`, `pbm_ingress`, `pbm_tail_writer` or
+  `pbm_head_egress` on their own, so the setup slack, cell count and area
+  of the design are not measured, and neither are the landing and egress
+  paths. ABC spends its time in modules that keep a per-queue or
+  per-participant array in flops and read it at several indices at once,
+  each through a 512-way select tree. `pbm_leader_lists` on its own (an
+  and-inverter graph of 127,582 nodes with 13,459 inputs and 13,928
+  outputs) ran for 1,592 CPU seconds under the speed script without
+  finishing, and 251 CPU seconds under the area script (`ABC_AREA`) without
+  finishing. In the full run, ABC has mapped `pbm_head_lists` for over an
+  hour. The flow offers only these two ABC scripts, so the arrays must move
+  into RAMs or be split into smaller modules for ABC to map them.
+- `pbm_page_alloc` on its own misses by 373.0 ps. The path starts at
+  `read_retired_i`, 750 ps after the edge, passes the read sequence sums of
+  `pbm_page_release` and the link write selection of `pbm_page_alloc`, and
+  ends at the read-during-write compare `link_hit_q` after 33 levels. The
+  next worst path, to the write address of the link RAM, misses by
+  218.6 ps.
