@@ -533,7 +533,7 @@ ready and comes round again.
        cycle: issue, slot RAM read, tail read register, two cycles in
        ingress. Data goes to the write buffer or to the append ring. Releases
        of retained slots take cycles without a freeing read, and take one
-       after waiting three.
+       after waiting three unless transfers wait below ``HIGH_WATERMARK``.
    * - Write records
      - 32 records in flops, in order. Write commands leave in order and skip
        records whose page append failed. Responses return in order. The head

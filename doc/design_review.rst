@@ -252,7 +252,8 @@ The cases below were found while the design was built and tested.
        or a transfer is being sized, so transfers find no writeback queued
        ahead of them. Writeback has only to keep pace with arrivals over
        time. Above ``HIGH_WATERMARK`` one picked block may still wait for the
-       port, so writeback never stops there.
+       port, so writeback never stops there. Below it, releases of retained
+       slots also take only the cycles that transfers leave.
      - ``top_reset_mid_traffic_mode0``, ``_mode2``,
        ``top_reset_replayed_responses``, ``top_reset_random_point_mode0``,
        ``top_dr2_read_transfer_phases_mode0`` and ``_mode1``,

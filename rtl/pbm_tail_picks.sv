@@ -60,6 +60,8 @@ module pbm_tail_picks
     output ring_count_t transfer_count_o,
     output logic        transfer_credit_o,
 
+    output logic release_wait_o,
+
     output logic match_o,
     output logic idle_o
 );
@@ -272,6 +274,7 @@ module pbm_tail_picks
   assign transfer_queue_o = transfer1_queue_q;
   assign transfer_count_o = transfer_count;
   assign transfer_credit_o = transfer1_credit_q;
+  assign release_wait_o = transfer_waiting && !above_high_i;
 
   assign match_o = (pick1_valid_q && pick1_queue_q == flush_i.queue)
       || (transfer1_valid_q && transfer1_queue_q == flush_i.queue);

@@ -40,6 +40,7 @@ module pbm_tail_reader
 
     input  logic    release_valid_i,
     input  record_t release_index_i,
+    input  logic    release_wait_i,
     output logic    release_done_o,
 
     output logic write_start_o,
@@ -250,9 +251,13 @@ module pbm_tail_reader
   // Free released copies
   // A release shares the cycle with a read that frees nothing. After it has
   // waited STARVE_LIMIT cycles with no writeback pop queued to carry it, the
-  // next freeing read holds for one cycle so the release can go.
+  // next freeing read holds for one cycle so the release can go. While
+  // transfers wait below the high watermark, the release takes only cycles
+  // that transfers leave, since freeing retained copies early gains nothing
+  // there.
   assign head_frees = head.kind != JOB_WRITE || head_shared;
-  assign starving = release_valid_i && starve_q == starve_t'(STARVE_LIMIT) && !write_jobs_queued;
+  assign starving = release_valid_i && starve_q == starve_t'(STARVE_LIMIT) && !write_jobs_queued
+      && !release_wait_i;
   assign issue = head_valid && head_ready && !head_skip && !(head_frees && starving);
   assign head_last = progress_q == head.last;
   assign head_pop = (issue && head_last) || head_skip;

@@ -109,6 +109,7 @@ module pbm_tail_writer
   ring_count_t transfer_count;
   logic transfer_credit;
   ring_count_t ring_available;
+  logic release_wait;
   logic pick_match;
   logic pick_idle;
 
@@ -341,6 +342,7 @@ module pbm_tail_writer
       .transfer_queue_o          (transfer_queue),
       .transfer_count_o          (transfer_count),
       .transfer_credit_o         (transfer_credit),
+      .release_wait_o            (release_wait),
       .match_o                   (pick_match),
       .idle_o                    (pick_idle)
   );
@@ -484,6 +486,7 @@ module pbm_tail_writer
       .write_sent_i       (beat_fire),
       .release_valid_i    (release_valid),
       .release_index_i    (release_index),
+      .release_wait_i     (release_wait),
       .release_done_o     (release_done),
       .write_start_o      (write_start),
       .claim_done_valid_o (claim_done_valid),

@@ -244,12 +244,14 @@ cells and no credit is ready for writeback. Below it, a queue with nothing in
 DRAM and uncovered requests is held back. A writeback pick also waits
 while a transfer or claim read is outstanding, except that above
 `HIGH_WATERMARK` one block may still be queued. The port then pops cells for
-transfers, which free their slots at once, so the wait adds no term. The
-tail grows only while the writer has no full block to write or cannot write
-it. With no full block waiting, every queue holds at most b - 1 unwritten
-cells, so the unwritten cells number at most the larger of Q(b-1) and
-`HIGH_WATERMARK`. The other terms come from the RTL pipeline depths and the
-memory controller contract.
+transfers, which free their slots at once, so the wait adds no term. Below
+`HIGH_WATERMARK` releases of retained copies also wait for cycles that
+transfers leave, so the copies stay longer only while the tail is below the
+watermark. The tail grows only while the writer has no full block to write
+or cannot write it. With no full block waiting, every queue holds at most
+b - 1 unwritten cells, so the unwritten cells number at most the larger of
+Q(b-1) and `HIGH_WATERMARK`. The other terms come from the RTL pipeline
+depths and the memory controller contract.
 
 | Term | Cells | Mode 0 | Mode 1 | Mode 2 |
 |---|---|---|---|---|
@@ -337,21 +339,18 @@ the `known failures` line without failing.
   cells also exceeded L, the worst at 233 with 95 cycles from its grant to
   its reservation and 131 from its read command to its landing. Since then
   `top_uc1_mode0_uniform` reaches 123, `top_uc1_mode1_fill_drain` 158, the
-  runs after a reset in mid-traffic 155 to 380, the alternating read and
-  transfer phases 258 in mode 0 and 413 in mode 1,
+  runs after a reset in mid-traffic 162 to 228, the alternating read and
+  transfer phases 182 in mode 0 and 328 in mode 1,
   `top_dr17_write_stalls_full_tail_mode1` 3,177 and
-  `top_random_initial_state_mode1` with seed `myrtle` 2,073, all without a
-  head miss. In the `myrtle` run the tail read port reads a transfer cell in
-  every cycle from 5,600 to 6,520 with the append ring full, so the cells
-  granted from the tail backlog of the fill reach the head at one per cycle.
-  In the mode 1 phases run, in the 321 cycles before the worst grant's last
-  cell, the port reads 247 cells and frees 74 retained slots, because no
-  writeback pop runs to carry the releases while transfers wait. The other
-  use case 1 runs have not been measured since the change. The concurrent
-  assertion `latency_cover_a` is compiled only with
-  `PBM_CHECK_LATENCY_COVER` defined, because runs that the specification
-  allows still exceed L. The head bound Q(b-1) + b + L is an argument, not a
-  proof.
+  `top_random_initial_state_mode1` 1,738 with seed `linden` and 2,073 with
+  seed `myrtle`, all without a head miss. In the `myrtle` run the tail read
+  port reads a transfer cell in every cycle from 5,600 to 6,520 with the
+  append ring full, so the cells granted from the tail backlog of the fill
+  reach the head at one per cycle. The other use case 1 runs have not been
+  measured since the change. The concurrent assertion `latency_cover_a` is
+  compiled only with `PBM_CHECK_LATENCY_COVER` defined, because runs that
+  the specification allows still exceed L. The head bound Q(b-1) + b + L is
+  an argument, not a proof.
 - M12 (the list flag of a flushed queue in `pbm_tail_lists`) is waived. It
   survives `top_flush_with_reads_in_flight`, `top_flush_racing_transfers`,
   `top_flush_during_write_burst` and `top_tail_write_timeout_then_flush`.
