@@ -121,7 +121,7 @@ reordering random within the contract).
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8; no end reached in `top_flush_hot_queue_mode1` (see Known issues) | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). Units and submodules on their own in the table below | `make synth`, with `SYNTH_TOP` |
-| Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 26 killed by their tests (each found with `dv/mutants/run.py --against`), 3 proved equivalent by eqy, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against`, `dv/mutants/prove.py` |
+| Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 26 killed by their tests, 3 proved equivalent by eqy, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against`, `dv/mutants/prove.py` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ### Synthesis by unit
@@ -364,8 +364,14 @@ the `known failures` line without failing.
   cells, so that the write tracker's beat FIFOs stay small. M28 only
   narrows the condition of the `append_unknown_a` assertion, so no test of a
   correct design can catch it. M23 left the table when the tail writer split
-  removed its line, and M32 was drawn in its place. The wall time of
-  `make mutants` over the whole table has not been measured yet. There are
+  removed its line, and M32 was drawn in its place. `make mutants` ran
+  the 26 rows with a test in 3,184 s, well over the 15 minutes it should
+  take, on an 8-core machine at a load average of 22 to 31 and with ccache
+  warm from earlier runs of most of the same mutants. It reported 26
+  killed, 0 survivors, 3 proved equivalent and 1 waived. The unmutated
+  build took 946 s, and the builds of M14 (lookahead reset) and M27
+  (find-first index) took 1,710 s and 1,520 s, because their faults change
+  large generated files that ccache cannot reuse. There are
   no coverage or formal targets yet.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
