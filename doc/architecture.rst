@@ -237,8 +237,8 @@ a message is valid.
      - head_egress to mem_port
      - valid, ready
      - One DRAM read of a block into the b reserved head slots (slot list in
-       cell order). ``ready`` is high while a read ID is free and the
-       quarantine after reset has ended.
+       cell order). ``ready`` is high while a read ID is free, the
+       retirement ring has room, and the quarantine after reset has ended.
    * - ``landing``
      - mem_port to head_egress
      - valid
@@ -588,7 +588,8 @@ after the pop. Low-latency mode takes its result after 3 stages, at the
 **Memory port.** A write command enters a 2-entry AW FIFO and its beats a
 2-entry W FIFO. B is registered, matched to the oldest record and returned as
 ``write_rsp``. A read command takes the lowest free read record, writes its
-slot list to the landing table, and enters a 2-entry AR FIFO. An R beat is
+slot list to the landing table in the next cycle, and enters a 2-entry AR
+FIFO. An R beat is
 registered as it is taken. In the next cycle it is checked against its record
 and its slot is read from the landing table, and ``landing`` is valid two
 cycles after the R handshake. Beats missing after the read deadline are
@@ -600,12 +601,20 @@ or a write record is live, and holds otherwise. Every deadline runs only
 while its own record is outstanding, so it counts exactly the cycles it
 would count on a free-running clock, and an idle port toggles nothing.
 
-Reads retire in the order their commands were accepted. The read IDs enter a
-32-entry ring as commands are accepted, and a done flag is set for an ID as
-the last beat of its read is looked up. The ring head retires one cycle
-later at the earliest, one read per cycle, and ``read_retired`` counts the
-retired reads. A read record is taken again only after its read has retired,
-so an ID is never in the ring twice.
+A read record is free again in the cycle that the last beat of its read is
+checked, and a read command can take it in that same cycle. Its new slot
+list is written one cycle later, after the old one has been read for that
+beat. At the memory's maximum latency an ID is therefore held for 130
+cycles: 1 to ARVALID, 128 to the last beat, and 1 to check it.
+
+Reads retire in the order their commands were accepted. Each accepted read
+takes the next position of a 64-entry ring, and its record keeps that
+position, so the ID does not wait for retirement. The done flag of a
+position is set as the last beat of its read is looked up. The ring head
+retires one cycle later at the earliest, one read per cycle, and
+``read_retired`` counts the retired reads. No read command is taken while the
+ring is full, which happens only when a read far slower than the reads behind
+it holds back retirement.
 
 **Head egress.**
 
@@ -687,7 +696,9 @@ advance cycles of modes 0 and 1.
 **Low-latency mode.** In mode 2 the key is the deficit A(q) - C(q), largest
 first, and grants lead requests. A queue is eligible while it has cells not
 yet granted and its granted cells not yet requested, C(q) - A(q), are below
-the head target (40 cells, ``HEAD_TARGET_MODE2`` in the package). The
+the head target (40 cells, ``HEAD_TARGET_MODE2`` in the package). A queue
+with fewer than b cells not yet granted is eligible only while A(q) > C(q),
+so that grants ahead of the requests always move whole blocks. The
 decision timer counts only cycles in which a read ID is free, and a decision
 launches once b such cycles have passed since the last one, in a cycle with
 a free read ID and an eligible queue, so that the grant rate stays within

@@ -172,8 +172,11 @@ A second reading of the plan against the requirements found the cases below.
        cycles every 32 grants and exceeds the margin.
      - missed target
      - The mode-2 decision timer steps only while a read ID is free. The
-       head target is sized for the resulting rate.
-     - ``replenish_mode2_mixed`` (reference paced by free-ID cycles), ``top_dr16_grants_at_max_latency_mode2``: passing
+       head target is sized for the resulting rate. A read ID is free again
+       as the last beat of its read is checked, and reads retire in order
+       through their own 64-entry ring, so an ID is held for 130 cycles at
+       the maximum latency instead of 132.
+     - ``replenish_mode2_mixed`` (reference paced by free-ID cycles), ``top_dr16_grants_at_max_latency_mode2``, ``mem_port_read_retirement`` (IDs reused while an older read holds back retirement, until the ring is full): passing
    * - DR-17
      - Mode 1 with 15 tail cells in each of 256 queues: a controller holding
        WREADY low for 300 cycles breaks no rule of the first contract, and 37
@@ -273,3 +276,18 @@ The cases below were found while the design was built and tested.
      - ``top_page_limit_exhaustion_and_recovery``,
        ``top_page_limit_refused_while_busy``, ``top_registers_*``,
        ``page_alloc_limit_and_flush``: passing
+   * - DR-23
+     - Mode 2, deep backlogs drained one queue at a time at 97.7%: each
+       queue drained earlier gets a new cell every 64 cycles, is below the
+       head target, and has the smallest C(q) - A(q), so MDQF grants it
+       first. Such a grant moves one cell, and 15% of the decisions went to
+       these queues. The queue being drained needs a decision every 4.09
+       cycles and decisions come at most every 4, so it fell behind and six
+       requests missed.
+     - head miss
+     - A queue with fewer than b cells not yet granted is eligible only
+       while one of its requests is not covered by a grant. Its cells are in
+       the tail, so the transfer that covers the request is short.
+     - ``replenish_mode2_mixed`` (reference with the same rule): passing.
+       ``top_uc2_mode2_fill_drain``: one head miss left, failing (known
+       issue)

@@ -651,7 +651,7 @@ high for 5 cycles from the cycle after the write. A write of a value above 2
 is refused like one that arrives while the block is busy, and so is a write
 during a mode change.
 
-The head target of low-latency mode (32 cells, see the README) has no
+The head target of low-latency mode (40 cells, see the README) has no
 register. The mode-2 head bound is derived for that value, and a larger
 target could fill the head SRAM.
 

@@ -42,6 +42,29 @@ module pbm_read_landing
     end
   end
 
+  // Delay the table write
+  // An ID is taken again in the cycle its last beat is looked up, so its new
+  // slots are written one cycle later. The new read cannot land before its
+  // address has been sent.
+  logic write_en_q;
+  axi_id_t write_id_q;
+  slot_list_t write_slots_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_en_q <= 1'b0;
+    end else begin
+      write_en_q <= write_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_en_i) begin
+      write_id_q    <= write_id_i;
+      write_slots_q <= write_slots_i;
+    end
+  end
+
   // Landing table
   logic [TABLE_BITS-1:0] table_word;
   slot_list_t table_slots;
@@ -51,9 +74,9 @@ module pbm_read_landing
       .WIDTH(TABLE_BITS)
   ) u_landing_table (
       .clk_i       (clk_i),
-      .write_en_i  (write_en_i),
-      .write_addr_i(write_id_i),
-      .write_data_i(write_slots_i),
+      .write_en_i  (write_en_q),
+      .write_addr_i(write_id_q),
+      .write_data_i(write_slots_q),
       .read_en_i   (lookup_valid_i),
       .read_addr_i (lookup_id_i),
       .read_data_o (table_word)
@@ -102,6 +125,6 @@ module pbm_read_landing
 
   // Assertions
   `PBM_ASSERT_KNOWN(landing_valid_known_a, landing_valid_o)
-  `PBM_ASSERT_NEVER(table_collision_a, write_en_i && lookup_valid_i && (write_id_i == lookup_id_i))
+  `PBM_ASSERT_NEVER(table_collision_a, write_en_q && lookup_valid_i && (write_id_q == lookup_id_i))
 
 endmodule

@@ -4,100 +4,104 @@
 
 module pbm_read_retire
   import pbm_pkg::*;
-(
+#(
+    parameter  int unsigned DEPTH         = 2 * READ_IDS,
+    localparam int unsigned POSITION_BITS = $clog2(DEPTH),
+    localparam int unsigned COUNT_BITS    = $clog2(DEPTH + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic    accept_i,
-    input axi_id_t accept_id_i,
+    input  logic                     accept_i,
+    output logic [POSITION_BITS-1:0] accept_position_o,
+    output logic                     room_o,
 
-    input logic    complete_i,
-    input axi_id_t complete_id_i,
+    input logic                     complete_i,
+    input logic [POSITION_BITS-1:0] complete_position_i,
 
-    output logic      [READ_IDS-1:0] retiring_o,
-    output logic      [READ_IDS-1:0] done_o,
-    output logic                     busy_o,
-    output read_seq_t                read_retired_o
+    output logic                       busy_o,
+    output logic      [COUNT_BITS-1:0] count_o,
+    output read_seq_t                  read_retired_o
 );
 
-  localparam int unsigned RING_COUNT_BITS = $clog2(READ_IDS + 1);
+  typedef logic [POSITION_BITS-1:0] position_t;
+  typedef logic [COUNT_BITS-1:0] count_t;
+
+  localparam count_t FULL_COUNT = count_t'(DEPTH);
 
   // Retirement ring
-  // A read completes with its last beat, from R or synthesized, in the cycle
-  // the beat is looked up. Completions come in any order, at most one per
-  // cycle. The ring head retires one cycle after its own completion at the
-  // earliest, so the retired count moves only after the last beat has landed.
-  logic [READ_IDS-1:0] done_q;
-  logic [READ_IDS-1:0] done_d;
-  logic [READ_IDS-1:0] retiring_q;
-  logic [READ_IDS-1:0] retiring_d;
-  logic ring_ready;
-  logic ring_valid;
-  axi_id_t ring_head;
-  logic [RING_COUNT_BITS-1:0] ring_count;
+  // Each accepted read takes the next ring position, and its record keeps
+  // the position rather than the read ID, so that the ID can be reused as
+  // soon as its last beat lands. Completions come in any order, at most one
+  // per cycle. The ring head retires one cycle after its own completion at
+  // the earliest, so the retired count moves only after the last beat has
+  // landed.
+  position_t head_q;
+  position_t tail_q;
+  count_t count_q;
+  logic [DEPTH-1:0] open_q;
+  logic [DEPTH-1:0] open_d;
+  logic [DEPTH-1:0] done_q;
+  logic [DEPTH-1:0] done_d;
   logic retire;
   read_seq_t retired_q;
 
-  assign retire = ring_valid && done_q[ring_head];
-
-  pbm_fifo #(
-      .T    (axi_id_t),
-      .DEPTH(READ_IDS)
-  ) u_retire_ring (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(accept_i),
-      .push_ready_o(ring_ready),
-      .push_data_i (accept_id_i),
-      .pop_valid_o (ring_valid),
-      .pop_ready_i (retire),
-      .pop_data_o  (ring_head),
-      .count_o     (ring_count)
-  );
+  assign retire = (count_q != '0) && done_q[head_q];
 
   // Update the flags
   always_comb begin
+    open_d = open_q;
     done_d = done_q;
-    retiring_d = retiring_q;
     if (retire) begin
-      done_d[ring_head] = 1'b0;
-      retiring_d[ring_head] = 1'b0;
+      open_d[head_q] = 1'b0;
+      done_d[head_q] = 1'b0;
     end
     if (complete_i) begin
-      done_d[complete_id_i] = 1'b1;
+      done_d[complete_position_i] = 1'b1;
     end
     if (accept_i) begin
-      retiring_d[accept_id_i] = 1'b1;
+      open_d[tail_q] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q     <= '0;
-      retiring_q <= '0;
-      retired_q  <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
+      count_q   <= '0;
+      open_q    <= '0;
+      done_q    <= '0;
+      retired_q <= '0;
     end else begin
-      done_q     <= done_d;
-      retiring_q <= retiring_d;
-      retired_q  <= retired_q + read_seq_t'(retire);
+      head_q    <= head_q + position_t'(retire);
+      tail_q    <= tail_q + position_t'(accept_i);
+      count_q   <= count_q + count_t'(accept_i) - count_t'(retire);
+      open_q    <= open_d;
+      done_q    <= done_d;
+      retired_q <= retired_q + read_seq_t'(retire);
     end
   end
 
-  assign retiring_o = retiring_q;
-  assign done_o = done_q;
-  assign busy_o = ring_valid;
+  assign accept_position_o = tail_q;
+  assign room_o = count_q != FULL_COUNT;
+  assign busy_o = count_q != '0;
+  assign count_o = count_q;
   assign read_retired_o = retired_q;
 
   // Assertions
-  `PBM_ASSERT_NEVER(ring_overflow_a, accept_i && !ring_ready)
-  `PBM_ASSERT(ring_count_a, 32'(ring_count) == $countones(retiring_q))
-  `PBM_ASSERT(ring_head_member_a, ring_valid |-> retiring_q[ring_head])
-  `PBM_ASSERT_NEVER(done_outside_a, |(done_q & ~retiring_q))
-  `PBM_ASSERT(complete_once_a, complete_i |-> retiring_q[complete_id_i] && !done_q[complete_id_i])
+  if ((1 << POSITION_BITS) != DEPTH) begin : g_depth_check
+    $error("pbm_read_retire: the ring depth must be a power of two");
+  end
+
+  `PBM_ASSERT_NEVER(ring_overflow_a, accept_i && !room_o)
+  `PBM_ASSERT(ring_count_a, 32'(count_q) == $countones(open_q))
+  `PBM_ASSERT(ring_head_open_a, busy_o |-> open_q[head_q])
+  `PBM_ASSERT_NEVER(done_outside_a, |(done_q & ~open_q))
+  `PBM_ASSERT(complete_once_a,
+              complete_i |-> open_q[complete_position_i] && !done_q[complete_position_i])
   `PBM_ASSERT(retired_step_a, retired_q != $past(retired_q) |-> $past(retire))
   `PBM_ASSERT_KNOWN(retired_known_a, read_retired_o)
-  `PBM_COVER(retire_waits_c, ring_valid && !done_q[ring_head] && (|(done_q & retiring_q)))
-  `PBM_COVER(ring_full_c, 32'(ring_count) == READ_IDS)
+  `PBM_COVER(retire_waits_c, busy_o && !done_q[head_q] && (|done_q))
+  `PBM_COVER(ring_full_c, !room_o)
 
 endmodule

@@ -56,9 +56,20 @@ module pbm_read_tracker
   localparam int unsigned STAMP_BITS = $clog2(EXPIRE_AGE + 1);
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned FIFO_COUNT_BITS = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned RING_DEPTH = 2 * READ_IDS;
+  localparam int unsigned POSITION_BITS = $clog2(RING_DEPTH);
+  localparam int unsigned RING_COUNT_BITS = $clog2(RING_DEPTH + 1);
 
   typedef logic [STAMP_BITS-1:0] stamp_t;
   typedef logic [FIFO_COUNT_BITS-1:0] fifo_count_t;
+  typedef logic [POSITION_BITS-1:0] position_t;
+
+  // Captured R beat
+  logic r_valid_q;
+  logic r_late_q;
+  axi_id_t r_id_q;
+  axi_resp_e r_resp_q;
+  logic r_last_q;
 
   // Record states
   // SHOWN records have ARVALID on the bus, and their deadline runs from
@@ -103,19 +114,28 @@ module pbm_read_tracker
   logic [READ_IDS-1:0] poison_d;
   logic [READ_IDS-1:0] closed_q;
   logic [READ_IDS-1:0] closed_d;
+  position_t position_q[READ_IDS];
+  position_t position_d[READ_IDS];
 
   logic [READ_IDS-1:0] free;
+  logic [READ_IDS-1:0] finishing;
   logic [READ_IDS-1:0] available;
-  logic [READ_IDS-1:0] retiring;
-  logic [READ_IDS-1:0] done;
   logic [READ_IDS-1:0] expired;
   logic [READ_IDS-1:0] pending;
   logic [READ_IDS-1:0] timing;
+  logic [READ_IDS-1:0] r_select;
+  logic r_live;
 
+  // Release an ID with its last beat
+  // The record whose last beat is being checked is offered again in the
+  // same cycle. The check uses only that record's own flops and the decoded
+  // beat ID, so no wide multiplexer lies on the path to the ready output.
   always_comb begin
     for (int unsigned i = 0; i < READ_IDS; i++) begin
       free[i] = state_q[i] == RECORD_FREE;
-      available[i] = free[i] && !retiring[i];
+      r_select[i] = r_live && r_last_q && (r_id_q == axi_id_t'(i));
+      finishing[i] = r_select[i] && (state_q[i] == RECORD_ACTIVE) && (beats_q[i] == last_beat);
+      available[i] = free[i] || finishing[i];
       expired[i] = state_q[i] == RECORD_EXPIRED;
       pending[i] = !(state_q[i] inside {RECORD_FREE, RECORD_HELD});
       timing[i] = state_q[i] inside {RECORD_SHOWN, RECORD_ACTIVE, RECORD_BROKEN};
@@ -126,8 +146,6 @@ module pbm_read_tracker
   assign timing_o = |pending;
 
   // Pick a free record
-  // A record is taken again only once its read has retired, so the
-  // retirement ring never holds an ID twice.
   axi_id_t alloc_id;
 
   always_comb begin
@@ -141,9 +159,11 @@ module pbm_read_tracker
 
   // Command intake
   logic address_push_ready;
+  logic ring_room;
+  position_t ring_position;
   logic cmd_fire;
 
-  assign read_id_available_o = !quarantine_i && (|available);
+  assign read_id_available_o = !quarantine_i && ring_room && (|available);
   assign read_cmd_ready_o = read_id_available_o && address_push_ready;
   assign cmd_fire = read_cmd_valid_i && read_cmd_ready_o;
 
@@ -177,13 +197,7 @@ module pbm_read_tracker
       .count_o        (address_count)
   );
 
-  // Beat capture
-  logic r_valid_q;
-  logic r_late_q;
-  axi_id_t r_id_q;
-  axi_resp_e r_resp_q;
-  logic r_last_q;
-
+  // Capture each R beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
@@ -204,7 +218,6 @@ module pbm_read_tracker
   record_state_e r_state;
   beat_t r_beat;
   logic r_final;
-  logic r_live;
   logic r_keep;
   logic r_stray;
   logic r_late;
@@ -242,24 +255,16 @@ module pbm_read_tracker
   logic [READ_IDS-1:0] expire;
 
   always_comb begin
-    state_d  = state_q;
-    beats_d  = beats_q;
-    start_d  = start_q;
-    queue_d  = queue_q;
+    state_d = state_q;
+    beats_d = beats_q;
+    start_d = start_q;
+    queue_d = queue_q;
     poison_d = poison_q;
     closed_d = closed_q;
-    expire   = '0;
+    position_d = position_q;
+    expire = '0;
 
     for (int unsigned i = 0; i < READ_IDS; i++) begin
-      // Take a record
-      if (cmd_fire && (alloc_id == axi_id_t'(i))) begin
-        state_d[i]  = RECORD_QUEUED;
-        beats_d[i]  = '0;
-        queue_d[i]  = read_cmd_i.queue;
-        poison_d[i] = read_cmd_i.poison;
-        closed_d[i] = 1'b0;
-      end
-
       // Start the deadline and accept the address
       if (ar_show && (m_axi_arid_o == axi_id_t'(i))) begin
         start_d[i] = now;
@@ -312,6 +317,16 @@ module pbm_read_tracker
         state_d[i] = RECORD_EXPIRED;
         expire[i]  = 1'b1;
       end
+
+      // Take a record, possibly the one whose last beat lands now
+      if (cmd_fire && (alloc_id == axi_id_t'(i))) begin
+        state_d[i]    = RECORD_QUEUED;
+        beats_d[i]    = '0;
+        queue_d[i]    = read_cmd_i.queue;
+        poison_d[i]   = read_cmd_i.poison;
+        closed_d[i]   = 1'b0;
+        position_d[i] = ring_position;
+      end
     end
   end
 
@@ -322,16 +337,18 @@ module pbm_read_tracker
         beats_q[i] <= '0;
         start_q[i] <= '0;
         queue_q[i] <= '0;
+        position_q[i] <= '0;
       end
       poison_q <= '0;
       closed_q <= '0;
     end else begin
-      state_q  <= state_d;
-      beats_q  <= beats_d;
-      start_q  <= start_d;
-      queue_q  <= queue_d;
-      poison_q <= poison_d;
-      closed_q <= closed_d;
+      state_q    <= state_d;
+      beats_q    <= beats_d;
+      start_q    <= start_d;
+      queue_q    <= queue_d;
+      poison_q   <= poison_d;
+      closed_q   <= closed_d;
+      position_q <= position_d;
     end
   end
 
@@ -364,20 +381,23 @@ module pbm_read_tracker
   // Retire reads in acceptance order
   logic complete;
   logic ring_busy;
+  logic [RING_COUNT_BITS-1:0] ring_count;
 
   assign complete = (r_keep && r_final) || (synth_go && synth_final);
 
-  pbm_read_retire u_retire (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .accept_i      (cmd_fire),
-      .accept_id_i   (alloc_id),
-      .complete_i    (complete),
-      .complete_id_i (table_read_id),
-      .retiring_o    (retiring),
-      .done_o        (done),
-      .busy_o        (ring_busy),
-      .read_retired_o(read_retired_o)
+  pbm_read_retire #(
+      .DEPTH(RING_DEPTH)
+  ) u_retire (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .accept_i           (cmd_fire),
+      .accept_position_o  (ring_position),
+      .room_o             (ring_room),
+      .complete_i         (complete),
+      .complete_position_i(position_q[table_read_id]),
+      .busy_o             (ring_busy),
+      .count_o            (ring_count),
+      .read_retired_o     (read_retired_o)
   );
 
   // Events
@@ -424,18 +444,18 @@ module pbm_read_tracker
   // Assertion helpers
   logic [READ_IDS-1:0] queued;
   logic [READ_IDS-1:0] beats_over;
-  logic [READ_IDS-1:0] pending_outside;
   logic complete_open;
+  logic reused_now;
 
   always_comb begin
     for (int unsigned i = 0; i < READ_IDS; i++) begin
       queued[i] = state_q[i] inside {RECORD_QUEUED, RECORD_SHOWN};
       beats_over[i] = pending[i] && (beats_q[i] > last_beat);
-      pending_outside[i] = pending[i] && (!retiring[i] || done[i]);
     end
   end
 
-  assign complete_open = !(state_d[table_read_id] inside {RECORD_FREE, RECORD_HELD});
+  assign reused_now = cmd_fire && (alloc_id == table_read_id);
+  assign complete_open = !reused_now && !(state_d[table_read_id] inside {RECORD_FREE, RECORD_HELD});
 
   // Assertions
   if (STAMP_BITS > TIME_BASE_BITS) begin : g_time_base_check
@@ -445,9 +465,9 @@ module pbm_read_tracker
   `PBM_ASSERT_KNOWN(rvalid_known_a, m_axi_rvalid_i)
   `PBM_ASSERT_KNOWN(cmd_valid_known_a, read_cmd_valid_i)
   `PBM_ASSERT_NEVER(ar_quarantine_a, quarantine_i && m_axi_arvalid_o)
-  `PBM_ASSERT(alloc_free_a, cmd_fire |-> free[alloc_id])
-  `PBM_ASSERT(alloc_retired_a, cmd_fire |-> !retiring[alloc_id])
-  `PBM_ASSERT_NEVER(pending_outside_a, |pending_outside)
+  `PBM_ASSERT(alloc_free_a, cmd_fire |-> available[alloc_id])
+  `PBM_ASSERT(alloc_reuse_a, cmd_fire && !free[alloc_id] |-> complete && r_keep && reused_now)
+  `PBM_ASSERT(pending_in_ring_a, $countones(pending) <= int'(ring_count))
   `PBM_ASSERT_NEVER(complete_open_a, complete && complete_open)
   `PBM_ASSERT(ar_unique_a, ar_show |-> state_q[m_axi_arid_o] == RECORD_QUEUED)
   `PBM_ASSERT(address_fifo_count_a, $countones(queued) <= int'(address_count))
@@ -457,6 +477,8 @@ module pbm_read_tracker
   `PBM_ASSERT_NEVER(beats_range_a, |beats_over)
   `PBM_ASSERT(geometry_stable_a, !idle_q |=> $stable(block_cells_i) && $stable(block_shift_i))
   `PBM_COVER(all_records_busy_c, !(|free))
+  `PBM_COVER(reuse_at_last_beat_c, cmd_fire && !free[alloc_id])
+  `PBM_COVER(ring_full_c, !ring_room && (|available))
   `PBM_COVER(read_expire_c, |expire)
   `PBM_COVER(held_released_c, r_live && (r_state == RECORD_HELD) && r_last_q)
   `PBM_COVER(synth_behind_r_c, (|expired) && r_keep)

@@ -229,6 +229,11 @@ module pbm_replenish
   // granted and not yet requested below the target. Adding the target, which
   // every queue shares, to the key would not change the order, so it is left
   // out of the key.
+  // A queue with fewer than b cells not yet granted takes part only once a
+  // request is not covered. A grant for such a queue moves fewer than b
+  // cells, and granting it ahead of its requests would take the decision
+  // slots that a queue drained at line rate needs, one every b cycles. Those
+  // cells are in the tail, so the transfer that covers the request is short.
   logic [PARTICIPANTS-1:0] leaf_valid;
   tree_key_t leaf_key[PARTICIPANTS];
   deficit_t deficit_floor;
@@ -245,10 +250,15 @@ module pbm_replenish
     if (index < SUBTREE_QUEUES) begin : g_dual
       tree_key_t deficit_key;
       logic deficit_valid;
+      logic whole_block;
+      logic requested;
 
       assign deficit_key = {~deficit_q[index][DEFICIT_BITS-1], deficit_q[index][DEFICIT_BITS-2:0]};
+      assign whole_block = available_q[index] >= block_available;
+      assign requested = !deficit_q[index][DEFICIT_BITS-1] && (deficit_q[index] != '0);
       assign deficit_valid = !available_q[index][AVAILABLE_BITS-1] &&
-          (available_q[index] != '0) && (deficit_q[index] > deficit_floor) && !flushing[index];
+          (available_q[index] != '0) && (deficit_q[index] > deficit_floor) &&
+          (whole_block || requested) && !flushing[index];
       assign leaf_valid[index] = ecqf ? age_valid : deficit_valid;
       assign leaf_key[index] = ecqf ? age_key : deficit_key;
     end else begin : g_lookahead

@@ -1,6 +1,9 @@
 """Low-latency mode: full-rate buffering, the short fixed delay and the review cases."""
 
+from collections import Counter
+
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from pbm_env import COUNTER_ADDRESS, PbmEnv, TestFailure, run_case, seed_name
 from pbm_memory import ShimConfig
@@ -39,6 +42,111 @@ def report_memory(env):
                  f"{shim.reads_at_limit} reads at {READ_LATENCY_MAX}")
 
 
+class ReadIdWatch:
+    """Times each read ID on the AR and R channels, and the read commands.
+
+    The hold of an ID is the time from one ARVALID with that ID to the next,
+    which is the rate the 32 IDs carry once every ID is in use. It splits
+    into the memory's part, ARVALID to the last R beat, and the design's
+    turnaround, the last R beat to the next ARVALID with the ID. Cycles
+    without a free ID are counted from the first ARVALID, after the quiet
+    time that follows reset. The spacing of accepted read commands and the
+    cycles in which egress refuses an append show how fast reservations
+    reach the memory port.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.shown = {}
+        self.last_beat = {}
+        self.hold = Counter()
+        self.memory = Counter()
+        self.turnaround = Counter()
+        self.no_free_id = 0
+        self.no_free_run = 0
+        self.longest_no_free_run = 0
+        self.command_gap = Counter()
+        self.last_command = None
+        self.append_refused = 0
+        self.top = None
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.env.dut
+        edge = RisingEdge(dut.clk)
+        try:
+            top = dut.u_pbm_top
+            signals = (top.read_id_available, top.read_cmd_valid, top.read_cmd_ready,
+                       top.append_valid, top.append_ready)
+            self.top = top
+        except AttributeError:
+            self.env.problem(self.env.cycle, None, "the read command signals visible",
+                             "not found")
+            signals = None
+        shown_prior = False
+        while True:
+            await edge
+            cycle = self.env.cycle
+            arvalid = int(dut.m_axi_arvalid.value)
+            if arvalid and not shown_prior:
+                self.show(cycle, int(dut.m_axi_arid.value))
+            shown_prior = arvalid and not int(dut.m_axi_arready.value)
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and \
+                    int(dut.m_axi_rlast.value):
+                burst_id = int(dut.m_axi_rid.value)
+                self.last_beat[burst_id] = cycle
+                if burst_id in self.shown:
+                    self.memory[cycle - self.shown[burst_id]] += 1
+            if signals is None:
+                continue
+            free, command_valid, command_ready, append_valid, append_ready = signals
+            if not self.shown or int(free.value):
+                self.no_free_run = 0
+            else:
+                self.no_free_id += 1
+                self.no_free_run += 1
+                self.longest_no_free_run = max(self.longest_no_free_run, self.no_free_run)
+            if int(command_valid.value) and int(command_ready.value):
+                if self.last_command is not None:
+                    self.command_gap[cycle - self.last_command] += 1
+                self.last_command = cycle
+            if int(append_valid.value) and not int(append_ready.value):
+                self.append_refused += 1
+
+    def show(self, cycle, burst_id):
+        if burst_id in self.shown:
+            self.hold[cycle - self.shown[burst_id]] += 1
+        if burst_id in self.last_beat:
+            self.turnaround[cycle - self.last_beat.pop(burst_id)] += 1
+        self.shown[burst_id] = cycle
+
+    @staticmethod
+    def spread(counts, shown=6):
+        if not counts:
+            return "none"
+        common = ", ".join(f"{value}: {number}" for value, number in sorted(counts.items())[:shown])
+        return (f"min {min(counts)}, max {max(counts)}, {sum(counts.values())} samples "
+                f"({common}{', ...' if len(counts) > shown else ''})")
+
+    def report(self):
+        env = self.env
+        env.log.info(f"[{env.seed}] read ID hold, ARVALID to the next ARVALID with the same ID: "
+                     f"{self.spread(self.hold)}")
+        env.log.info(f"[{env.seed}] ARVALID to the last R beat: {self.spread(self.memory)}")
+        env.log.info(f"[{env.seed}] last R beat to the next ARVALID with the same ID: "
+                     f"{self.spread(self.turnaround)}")
+        if self.top is None:
+            return
+        env.log.info(f"[{env.seed}] cycles without a free read ID after the first ARVALID: "
+                     f"{self.no_free_id}, longest run {self.longest_no_free_run}")
+        gaps = self.command_gap
+        busy = {gap: count for gap, count in gaps.items() if gap <= 2 * MODES[MODE].block}
+        mean = sum(gap * count for gap, count in busy.items()) / max(1, sum(busy.values()))
+        env.log.info(f"[{env.seed}] cycles between read commands: {self.spread(gaps)}; mean "
+                     f"{mean:.2f} over gaps of at most 2b; appends refused by egress in "
+                     f"{self.append_refused} cycles")
+
+
 def require_reads(env, least):
     reads = env.shim.counts["read_bursts"]
     if reads < least:
@@ -75,12 +183,18 @@ async def uc1_mode2_fill_drain(dut):
 
 # Use case 2: every cell through DRAM at the longest read latency
 async def short_delay(dut, name, pattern):
+    watches = []
+
+    async def setup(env):
+        watches.append(ReadIdWatch(env))
+
     def before_end(env):
         check_short_delay(env)
         report_memory(env)
+        watches[0].report()
 
     env = await run_case(dut, seed_name(name, "birch"), MODE, pattern, 30_000, fill=DEEP_FILL,
-                         shim=MAX_LATENCY, before_end=before_end)
+                         shim=MAX_LATENCY, setup=setup, before_end=before_end)
     require_reads(env, 1_000)
 
 
@@ -176,12 +290,19 @@ async def dr15_hot_queue_mode2(dut):
 @cocotb.test()
 async def dr16_grants_at_max_latency_mode2(dut):
     """DR-16: deep backlogs, reads at 128 cycles, a grant every 4 cycles for thousands of cycles."""
+    watches = []
+
+    async def setup(env):
+        watches.append(ReadIdWatch(env))
+
     def before_end(env):
         check_short_delay(env)
         report_memory(env)
+        watches[0].report()
 
     env = await run_case(dut, seed_name("dr16-grants-at-max-latency", "cedar"), MODE, Uniform,
-                         20_000, fill=DEEP_FILL, shim=MAX_LATENCY, before_end=before_end)
+                         20_000, fill=DEEP_FILL, shim=MAX_LATENCY, setup=setup,
+                         before_end=before_end)
     require_reads(env, 4_000)
 
 

@@ -19,6 +19,8 @@ SLOT_BITS = 12
 SLOTS = 4096
 MAX_BLOCK_CELLS = 16
 READ_IDS = 32
+# Reads accepted and not yet retired, at most
+RETIRE_RING = 2 * READ_IDS
 WRITE_RECORDS = 32
 QUARANTINE_CYCLES = 129
 READ_DEADLINE = 128
@@ -571,7 +573,8 @@ class Reader:
         self.retired = 0
         self.retired_total = 0
         self.max_retire_backlog = 0
-        self.held_after_retire = []
+        self.max_unretired = 0
+        self.id_holders = []
 
     def idle_inputs(self):
         dut = self.bench.dut
@@ -588,7 +591,7 @@ class Reader:
         self.cmd = None
         self.retire_index = 0
         self.retired = 0
-        self.held_after_retire = []
+        self.id_holders = []
         self.idle_inputs()
 
     def add(self, queue, page, block, poison=False, plan=None):
@@ -614,14 +617,13 @@ class Reader:
         return self.retire_index < len(self.txns)
 
     def ids_held(self, cycle):
-        """IDs taken: a read holds its ID until it has retired and its record is free."""
-        held = len(self.txns) - self.retire_index
-        still = []
-        for txn in self.held_after_retire:
-            if txn.id_free_cycle is None or txn.id_free_cycle > cycle:
-                still.append(txn)
-        self.held_after_retire = still
-        return held + len(still)
+        """IDs taken: a read holds its ID until its record is free, retired or not."""
+        self.id_holders = [txn for txn in self.id_holders
+                           if txn.id_free_cycle is None or txn.id_free_cycle > cycle]
+        return len(self.id_holders)
+
+    def unretired_count(self):
+        return len(self.txns) - self.retire_index
 
     def retire(self):
         """Retire the oldest read once its last beat has landed, one read per cycle.
@@ -643,7 +645,6 @@ class Reader:
         self.retire_index += 1
         self.retired += 1
         self.retired_total += 1
-        self.held_after_retire.append(head)
         bench.note_activity()
 
     def check_retired(self, sample):
@@ -681,16 +682,23 @@ class Reader:
         if bench.in_reset or bench.quarantine(bench.cycle):
             return
         held = self.ids_held(bench.cycle)
+        unretired = self.unretired_count()
         self.max_outstanding = max(self.max_outstanding, held)
+        self.max_unretired = max(self.max_unretired, unretired)
         if held > READ_IDS:
             bench.fail(f"{held} read IDs held")
+        if unretired > RETIRE_RING:
+            bench.fail(f"{unretired} reads not retired")
         if not bench.check_ready_exact:
             return
         free = READ_IDS - held
-        if sample["id_available"] != int(free > 0):
-            bench.fail(f"read_id_available {sample['id_available']} with {free} IDs free")
-        if sample["read_ready"] != int(free > 0):
-            bench.fail(f"read_cmd_ready {sample['read_ready']} with {free} IDs free")
+        room = unretired < RETIRE_RING
+        if sample["id_available"] != int(free > 0 and room):
+            bench.fail(f"read_id_available {sample['id_available']} with {free} IDs free and "
+                       f"{unretired} reads not retired")
+        if sample["read_ready"] != int(free > 0 and room):
+            bench.fail(f"read_cmd_ready {sample['read_ready']} with {free} IDs free and "
+                       f"{unretired} reads not retired")
 
     def observe(self, sample):
         bench = self.bench
@@ -701,6 +709,7 @@ class Reader:
             txn.accept_cycle = bench.cycle
             self.last_accept = bench.cycle
             self.txns.append(txn)
+            self.id_holders.append(txn)
             self.accepted += 1
             bench.shim.expect_read(txn)
             self.cmd = None
@@ -1215,7 +1224,8 @@ class Shim:
                     bench.expect_event("read_decerr")
                 record.landed += 1
                 if final:
-                    self.release(rid, now + 2)
+                    # Offered again as its last beat is looked up
+                    self.release(rid, now + 1)
             else:
                 bench.expect_event("contract_violation")
                 record.state = "broken"
@@ -1463,7 +1473,11 @@ async def read_deadline_boundary(dut):
 
 @cocotb.test()
 async def read_retirement_order(dut):
-    """Reads retire in acceptance order, so a slow or dropped read holds back the count and the IDs."""
+    """Reads retire in acceptance order, so a slow or dropped read holds back the count.
+
+    The IDs of the reads behind it are reused as their last beats land, until
+    the retirement ring is full.
+    """
     bench = await setup(dut, "dotterel-retire", 2)
     bench.check_ready_exact = True
     bench.shim.ar_stall_chance = 0.0
@@ -1473,20 +1487,23 @@ async def read_retirement_order(dut):
     bench.reader.min_gap = 1
     bench.reader.idle_chance = 0.0
 
-    # A slow read ahead of enough quick ones to take every other ID. The
-    # quick ones fill R in order, one beat per cycle, before the slow burst.
+    # A slow read ahead of enough quick ones to fill the retirement ring. The
+    # quick ones fill R in order, one beat per cycle, before the slow burst,
+    # and their IDs are taken again while they wait to retire.
     slow = add_preloaded_reads(bench, 1)[0]
     slow.plan = {"kind": "late", "delay": READ_LAST_ALLOWED - 2 * bench.b}
-    quick = add_preloaded_reads(bench, READ_IDS + 8)
+    quick = add_preloaded_reads(bench, RETIRE_RING + 8)
     await bench.drain()
     backlog = bench.reader.max_retire_backlog
-    bench.log.info("%d reads landed while the slow read was outstanding", backlog)
-    if backlog < READ_IDS - 1:
+    unretired = bench.reader.max_unretired
+    bench.log.info("%d reads landed while the slow read was outstanding, %d reads not retired "
+                   "at most", backlog, unretired)
+    if backlog < READ_IDS:
         bench.fail(f"only {backlog} reads waited behind the slow read")
+    if unretired != RETIRE_RING:
+        bench.fail(f"at most {unretired} reads not retired, expected the ring's {RETIRE_RING}")
     if any(txn.retire_cycle <= slow.retire_cycle for txn in quick):
         bench.fail("a quick read retired before the slow read ahead of it")
-    if bench.reader.max_outstanding != READ_IDS:
-        bench.fail(f"{bench.reader.max_outstanding} IDs held at most, expected {READ_IDS}")
 
     # A dropped read holds retirement until its beats are synthesized
     dropped = add_preloaded_reads(bench, 1)[0]

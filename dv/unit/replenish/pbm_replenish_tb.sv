@@ -302,7 +302,8 @@ module pbm_replenish_tb
     if (free_cycles >= block - 1) begin
       for (int step = 0; step < queues; step++) begin
         int q = (first_queue + step) % queues;
-        if ((available[q] > 0) && ((-deficit[q]) < head_target) && !flushing(
+        if ((available[q] > 0) && ((-deficit[q]) < head_target) &&
+            ((available[q] >= block) || (deficit[q] > 0)) && !flushing(
                 q
             ) && (!found || (deficit[q] > deficit[winner]))) begin
           found  = 1'b1;

@@ -113,8 +113,8 @@ reordering random within the contract).
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
 | Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all three runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
 | Request-to-cell delay, use case 1, mode 2 | 136 cycles for every cell | every cell at 136 | `make test` (`top_uc1_mode2_*`) |
-| `HEAD_HIGH_WATER`, mode 2 | at most 2,888 (derived below) | 1,153 in use case 1, 2,786 in use case 2, 2,815 under output backpressure | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`) |
-| Request-to-cell delay, mode 2, deep backlogs and 128-cycle reads (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs (8,400 and 8,093 reads); the fill-then-drain run has 6 head misses (see Known issues) | `make test` (`top_uc2_mode2_*`) |
+| `HEAD_HIGH_WATER`, mode 2 | at most 2,888 (derived below) | 1,151 in use case 1, 2,780 in use case 2, 2,815 under output backpressure (not run since partial grants were held back) | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`) |
+| Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs (8,342 and 7,833 reads, all but 10 and 1 of them returned 64 cycles after ARVALID); the fill-then-drain run has 1 head miss (see Known issues) | `make test` (`top_uc2_mode2_*`) |
 | Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.246 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 96,462 design signals changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
@@ -205,6 +205,16 @@ C(q) - A(q) wins. The MDQF deficit of a queue is then T - (C(q) - A(q)), and
 T is chosen so that C(q) - A(q) stays at or above the slack that the grant
 path needs.
 
+A queue with fewer than b cells not yet granted takes part only while it has
+a request that no grant covers (A(q) > C(q)). Its grant would move fewer than
+b cells, and MDQF counts on every decision ahead of the requests refilling b
+cells. A queue drained at 97.7% needs a decision every 4.09 cycles, and the
+decisions come at most every 4 cycles, so a decision spent early on a queue
+with one new cell is one the drained queue does not get. A queue with fewer
+than b cells not yet granted has no block in DRAM, so the grant that covers
+such a request moves cells from the tail, which takes far less than the
+143-cycle read path.
+
 | Term of T | Cells |
 |---|---|
 | MDQF deficit bound b(2 + ln Q), rounded up | 25 |
@@ -221,11 +231,18 @@ append ring, reservation, AR issue), 128 cycles of memory latency, and 4
 cycles from the last R beat (landing, then the egress data stage takes the
 landing directly when the cell is already due).
 
-The decision timer steps only in cycles with a free read ID (DR-16). At the
-memory's maximum latency a read ID is held for about 130 cycles (the figure
-of DR-16, not measured), so 32 IDs carry one block every 4.06 cycles. At 97.7% load at most 3.97 requests
-arrive per decision, fewer than b, so the deficit bound holds at the slower
-rate and T needs no further term.
+The decision timer steps only in cycles with a free read ID (DR-16). A read
+ID is taken when its read command is accepted and is free again in the cycle
+that the last beat of its read is checked, whether or not earlier reads have
+retired. At the memory's maximum latency an ID is therefore held for 130
+cycles: 1 to ARVALID, 128 to the last beat, and 1 to check it. 32 IDs then
+carry one block every 4.06 cycles, and at 97.7% load 3.97 requests arrive per
+decision, fewer than b, so the deficit bound holds at this rate and T needs no
+further term. An ID held until its read had retired, as before, was held for
+132 cycles, and 32 IDs carried only 0.970 cells per cycle. In the use case 2
+and DR-16 runs the shortest time from a last R beat to the next ARVALID with
+the same ID is 2 cycles (`make test`, `top_uc2_mode2_*`, the `last R beat to
+the next ARVALID` line).
 
 A grant is made only while C(q) - A(q) is below T, so each queue holds at
 most T + b - 1 granted cells not yet requested, slots reserved for reads in
@@ -297,26 +314,45 @@ the `known failures` line without failing.
   response never came leave. The design reads the block back and sends its
   cells poisoned (`top_dr8_missing_write_response`), and the testbench
   accepts either status for those cells.
-- In mode 2, with deep backlogs drained one queue at a time at 97.7% and
-  every read at the maximum latency, 6 requests see a head miss, 3 to 26
-  cycles late (`top_uc2_mode2_fill_drain`, seed `birch`). The uniform and
-  hot-spot runs under the same memory, and the DR-15 run that drains one
-  deep queue, pass. At the first miss the read of the late cell was in
-  flight, C(q) - A(q) of the drained queue had fallen to 4, below the 7 that
-  the head target provides for, and no read ID had been free in 108 earlier
-  cycles. A likely cause is that a read ID is held from the read command to
-  its retirement, longer than the 130 cycles assumed for DR-16, so that 32
-  IDs carry fewer cells per cycle than a single queue drained at 97.7%
-  needs. This has not been confirmed.
+- In mode 2, with deep backlogs drained one queue at a time at 97.7%
+  (`top_uc2_mode2_fill_drain`, seed `birch`), one request sees a head miss,
+  9 cycles late (output 6,342 of queue 37, requested at cycle 14,526), and
+  the 131 cells behind it leave at 145 cycles. The read IDs are not the
+  cause. After the quiet time that follows reset no cycle of the run was
+  without a free read ID, and IDs were taken again 2 to 6,200 cycles after
+  their last beats. The memory model returns 6,308 of the 6,373 reads 64
+  cycles after ARVALID, because it keeps a 64-cycle reserve once bursts
+  queue up, so this run does not hold reads at 128 cycles. Traces of the six
+  misses that the run showed before partial grants were held back found two
+  effects. MDQF gave 15% of its decisions to drained queues with one new
+  cell each, and the queue being drained fell short of decisions (fixed, see
+  "Low-latency mode"). The head append stream also keeps allocation order
+  and carries one transferred cell per cycle, so at each change of drained
+  queue the new queue's block reservations waited up to 45 cycles behind the
+  cells that the old queue's last grants move from the tail. Egress takes a
+  block reservation at most every 4 cycles, 4.46 cycles apart on average in
+  this run. The remaining miss has not been traced.
 - The mode-2 head bound of 2,888 cells counts granted cells only. A queue
-  with nothing in DRAM also takes up to b cells from the tail ahead of any
-  grant, which the tail writer records as negative credit and a later grant
-  repays, and the replenisher does not count these cells in C(q). The
-  argument therefore does not cover them. The highest measured head
-  occupancy is 2,815 (`top_backpressure_mode2`).
+  with nothing in DRAM and fewer than T cells in its head list also takes up
+  to b cells from the tail ahead of any grant, which the tail writer records
+  as negative credit and a later grant repays. While the queue stays out of
+  DRAM this is covered. Such a transfer starts with fewer than T cells of the
+  queue in the head, a grant that repays the debt moves only the cells beyond
+  it, and once the debt is repaid C(q) - A(q) bounds the queue's cells again,
+  so the queue holds at most T + b - 1 cells not yet requested. Reasoning
+  finds two cases that the bound does not cover: cells of a credit transfer
+  that are still on their way to the head when the grantless transfer starts
+  (up to b more), and a queue that is written back to DRAM while it still
+  owes credit, whose next grants read blocks while the debt stays. Counting
+  grantless transfers as grants in the replenisher, with no negative credit
+  in the tail writer, would remove both. The testbench checks
+  `HEAD_HIGH_WATER` against 2,888 in every mode-2 run, and the highest
+  measured value is 2,815 (`top_backpressure_mode2`).
 - The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
   request-to-cell delay, and the head target covers the difference. The
-  10 cycles from a grant to its read command were not shortened.
+  10 cycles from a grant to its read command were not shortened, and with
+  transfers in the append stream they grow (see the fill-then-drain item
+  above).
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
   DR-12, DR-15 and DR-16 runs.
@@ -378,8 +414,10 @@ the `known failures` line without failing.
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
   of a calibration episode less the 11-cycle path of the microarchitecture,
   which no test measures.
-- While a dropped read burst waits for its deadline, the read IDs behind it
-  stay held, because pages return to the free list only in read order.
+- While a dropped read burst waits for its deadline, the reads behind it
+  complete and free their IDs, but they cannot retire, because pages return
+  to the free list only in read order. Once 64 reads wait to retire, no read
+  command is taken until the dropped burst's beats have been synthesized.
 - Claims of blocks whose writeback has started re-read the retained tail
   copies, and the tail read port has room for about 2.3% of cells re-read at
   97.7% load. When partial blocks hold the tail above `HIGH_WATERMARK` and
