@@ -508,10 +508,11 @@ ready and comes round again.
      - ready bits, group stage, select stage, counter read. A pick that goes
        ahead takes a write record and b cells of write-buffer room, lowers
        the unwritten count by b and queues an ``APPEND`` page request. At
-       most four picked blocks wait for their first pop. While a transfer or
-       claim read is outstanding or a transfer is being sized, none may wait,
-       or one above ``HIGH_WATERMARK``, so transfers are not queued behind
-       writeback.
+       most four picked blocks wait for their first pop. In the lookahead
+       modes, while a transfer or claim read is outstanding or a transfer is
+       being sized, none may wait, or one above ``HIGH_WATERMARK``, so
+       transfers are not queued behind writeback. Low-latency mode moves
+       cells to the head ahead of grants in most cycles and keeps the four.
    * - Transfer pick
      - ready bits, group stage, select stage, sizing. The size is the credit,
        limited by the unwritten count and by the append ring's free entries

@@ -148,7 +148,11 @@ module pbm_tail_picks
   // time, so no block is picked while a cell read of a transfer or claim is
   // outstanding or a transfer is about to go. Above the high watermark one
   // block may still run ahead, so writeback never stops outright there.
-  assign transfer_waiting = cell_reads_q != '0 || (transfer1_valid_q && transfer1_cells_q != '0);
+  // Low-latency mode is left out. Its queues with nothing in DRAM move cells
+  // to the head without a grant in almost every cycle, and held writeback
+  // then let a hot spot overflow the tail.
+  assign transfer_waiting = !grantless_i
+      && (cell_reads_q != '0 || (transfer1_valid_q && transfer1_cells_q != '0));
 
   always_comb begin
     ahead_limit = ahead_t'(WRITE_AHEAD);

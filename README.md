@@ -258,11 +258,12 @@ grant repays them, so the argument does not cover them (see Known issues).
 
 Above `HIGH_WATERMARK` (3,072 at reset) every queue with at least b unwritten
 cells and no credit is ready for writeback. Below it, a queue with nothing in
-DRAM and uncovered requests is held back. A writeback pick also waits
-while a transfer or claim read is outstanding, except that above
+DRAM and uncovered requests is held back. In the lookahead modes a
+writeback pick also waits while a transfer or claim read is outstanding,
+except that above
 `HIGH_WATERMARK` one block may still be queued. The port then pops cells for
 transfers, which free their slots at once, so the wait adds no term. Below
-`HIGH_WATERMARK` releases of retained copies also wait for cycles that
+`HIGH_WATERMARK` those modes also let releases of retained copies wait for cycles that
 transfers leave, so the copies stay longer only while the tail is below the
 watermark. The tail grows only while the writer has no full block to write
 or cannot write it. With no full block waiting, every queue holds at most
@@ -409,6 +410,14 @@ the `known failures` line without failing.
   (find-first index) took 1,710 s and 1,520 s, because their faults change
   large generated files that ccache cannot reuse. There are
   no coverage or formal targets yet.
+- Some cases have no test. In mode 1 no traffic tried (30% and 60% load)
+  claimed a block whose write failed, so write errors around claims are
+  tested in modes 0 and 2 only. In mode 2 cells reach the head ahead of
+  grants and the flush sweep around a writeback pick makes no write, so
+  that sweep runs in modes 0 and 1 only. No test checks a counter wrapping
+  to zero, `ERROR_STATUS` bits 8 and 9 set by their events, `irq_o` for
+  each enable bit on its own, or that `HEAD_HIGH_WATER` keeps its value
+  across a mode change.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
