@@ -113,12 +113,12 @@ reordering random within the contract).
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
 | Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all three runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
 | Request-to-cell delay, use case 1, mode 2 | 136 cycles for every cell | every cell at 136 | `make test` (`top_uc1_mode2_*`) |
-| `HEAD_HIGH_WATER`, mode 2 | at most 2,888 (derived below) | 1,151 in use case 1, 2,780 in use case 2, 2,815 under output backpressure (not run since partial grants were held back) | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`) |
+| `HEAD_HIGH_WATER`, mode 2 | at most 2,888 (derived below) | 1,151 in use case 1, 2,780 in use case 2, 2,808 under output backpressure | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`) |
 | Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs (8,342 and 7,833 reads, all but 10 and 1 of them returned 64 cycles after ARVALID); the fill-then-drain run has 1 head miss (see Known issues) | `make test` (`top_uc2_mode2_*`) |
 | Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.246 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 96,462 design signals changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
-| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8; no end reached in `top_flush_hot_queue_mode1` (see Known issues) | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
+| `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8 | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). Units and submodules on their own in the table below | `make synth`, with `SYNTH_TOP` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 26 killed by their tests, 3 proved equivalent by eqy, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against`, `dv/mutants/prove.py` |
@@ -348,7 +348,7 @@ the `known failures` line without failing.
   grantless transfers as grants in the replenisher, with no negative credit
   in the tail writer, would remove both. The testbench checks
   `HEAD_HIGH_WATER` against 2,888 in every mode-2 run, and the highest
-  measured value is 2,815 (`top_backpressure_mode2`).
+  measured value is 2,808 (`top_backpressure_mode2`).
 - The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
   request-to-cell delay, and the head target covers the difference. The
   10 cycles from a grant to its read command were not shortened, and with
