@@ -83,7 +83,7 @@ says so.
      - Read deadline after which missing beats land poisoned. ID, beat-count
        and late-response checks. No AW or AR for 129 cycles after reset. A
        missing write response stops writes with a fatal status.
-     - ``mem_port_read_deadline``, ``mem_port_unknown_ids``, ``mem_port_quarantine``, ``mem_port_write_timeout``: passing. ``top_dr8_*`` (dropped, short, long and late read bursts, unknown read and write IDs, a missing write response): passing. ``top_reset_replayed_responses``: written, failing (known issue)
+     - ``mem_port_read_deadline``, ``mem_port_unknown_ids``, ``mem_port_quarantine``, ``mem_port_write_timeout``: passing. ``top_dr8_*`` (dropped, short, long and late read bursts, unknown read and write IDs, a missing write response): passing. ``top_reset_replayed_responses``: passing
    * - DR-9
      - The first low-latency budget omitted the request-to-key step and the
        tournament and popped reservation slots one per cycle: 141 to 144
