@@ -63,9 +63,11 @@ build replaces ``pbm_ram_1r1w`` with a version tiled from
        ``pbm_tail_writer_checker`` is a simulation-only order and ownership
        checker.
    * - ``pbm_page_alloc``
-     - ``pbm_page_release``, ``pbm_flush_seq``
-     - Per-queue page chains, the page free list in the page link RAM, the
-       release queue and the flush sequencer. ``pbm_page_alloc_checker`` is a
+     - ``pbm_page_chains``, ``pbm_page_release``, ``pbm_page_free_list``,
+       ``pbm_page_links``, ``pbm_page_splice`` (with ``pbm_flush_seq``)
+     - The request pipeline and per-queue page chains, the release queue, the
+       never-used count, free list head and prefetch, the page link RAM, and
+       the flush splice and sequencer. ``pbm_page_alloc_checker`` is a
        simulation-only page ownership checker.
    * - ``pbm_lookahead``
      -

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/pbm_pkg.sv
+rtl/pbm_page_pkg.sv
 rtl/pbm_ram_1r1w.sv
 rtl/pbm_fifo.sv
 rtl/pbm_append_buffer.sv
@@ -19,7 +20,11 @@ rtl/pbm_mem_port.sv
 rtl/pbm_occupancy_counter.sv
 rtl/pbm_page_alloc.sv
 rtl/pbm_page_alloc_checker.sv
+rtl/pbm_page_chains.sv
+rtl/pbm_page_free_list.sv
+rtl/pbm_page_links.sv
 rtl/pbm_page_release.sv
+rtl/pbm_page_splice.sv
 rtl/pbm_read_address.sv
 rtl/pbm_read_landing.sv
 rtl/pbm_read_retire.sv

@@ -1,0 +1,107 @@
+// Page link RAM and its port selection
+
+`include "pbm_assert.svh"
+
+module pbm_page_links
+  import pbm_pkg::*;
+  import pbm_page_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic  lookup_read_i,
+    input page_t lookup_page_i,
+    input logic  refill_i,
+    input page_t free_head_i,
+
+    input logic       update_write_i,
+    input page_t      update_page_i,
+    input page_link_t update_data_i,
+    input logic       init_valid_i,
+    input page_t      init_page_i,
+    input logic       splice_write_i,
+    input logic       splice_live_i,
+    input page_t      splice_tail_page_i,
+    input logic       recycle_i,
+    input page_t      recycle_page_i,
+
+    output page_link_t link_word_o
+);
+
+  logic       link_read;
+  page_t      link_read_page;
+  page_link_t link_ram;
+  logic       link_write;
+  page_t      link_write_page;
+  page_link_t link_write_data;
+  logic       link_hit_q;
+  page_link_t link_hit_word_q;
+
+  // Select the read
+  // Request lookups and refills share the read port.
+  assign link_read = lookup_read_i || refill_i;
+  assign link_read_page = lookup_read_i ? lookup_page_i : free_head_i;
+
+  // Select the write
+  // Writes come from the update stage, from the clear of a newly allocated
+  // page's word one cycle later, which removes any poison left from its
+  // last use, from the splice, which runs only with the request pipeline
+  // empty, and from a waiting page returned to the list.
+  always_comb begin
+    link_write = 1'b0;
+    link_write_page = update_page_i;
+    link_write_data = '0;
+    if (update_write_i) begin
+      link_write = 1'b1;
+      link_write_data = update_data_i;
+    end else if (init_valid_i) begin
+      link_write = 1'b1;
+      link_write_page = init_page_i;
+    end else if (splice_write_i && splice_live_i) begin
+      link_write = 1'b1;
+      link_write_page = splice_tail_page_i;
+      link_write_data = '{next: free_head_i, poisoned: 1'b0, first_bad: '0};
+    end else if (recycle_i) begin
+      link_write = 1'b1;
+      link_write_page = recycle_page_i;
+      link_write_data = '{next: free_head_i, poisoned: 1'b0, first_bad: '0};
+    end
+  end
+
+  pbm_ram_1r1w #(
+      .DEPTH(NUM_PAGES),
+      .WIDTH($bits(page_link_t))
+  ) u_link_ram (
+      .clk_i       (clk_i),
+      .write_en_i  (link_write),
+      .write_addr_i(link_write_page),
+      .write_data_i(link_write_data),
+      .read_en_i   (link_read),
+      .read_addr_i (link_read_page),
+      .read_data_o (link_ram)
+  );
+
+  // Forward a write that a read of the same page missed
+  // A link word read in the cycle it was written returns the old word, so the
+  // written word is taken from flops instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_hit_q      <= 1'b0;
+      link_hit_word_q <= '0;
+    end else begin
+      link_hit_q <= link_read && link_write && (link_read_page == link_write_page);
+      if (link_write) begin
+        link_hit_word_q <= link_write_data;
+      end
+    end
+  end
+
+  assign link_word_o = link_hit_q ? link_hit_word_q : link_ram;
+
+  // Assertions
+  `PBM_ASSERT_NEVER(recycle_link_clash_a,
+                    recycle_i && (update_write_i || init_valid_i || splice_write_i))
+  `PBM_ASSERT_NEVER(link_read_clash_a, lookup_read_i && refill_i)
+  `PBM_ASSERT_NEVER(link_write_clash_a, init_valid_i && update_write_i)
+
+endmodule

@@ -56,7 +56,7 @@ units in `doc/architecture.rst`.
 
 | Path | Contents |
 |---|---|
-| `rtl/` | One module per file, the package `pbm_pkg.sv`, the assertion macros `pbm_assert.svh`, and the file lists `pbm_sim.f` and `pbm_asap7.f` |
+| `rtl/` | One module per file, the packages `pbm_pkg.sv` and `pbm_page_pkg.sv`, the assertion macros `pbm_assert.svh`, and the file lists `pbm_sim.f` and `pbm_asap7.f` |
 | `rtl/asap7/` | The RAM wrapper tiled from ASAP7 `fakeregfile_128x64` macros |
 | `dv/run_tests.py` | Test runner behind `make test` |
 | `dv/top/` | Top-level cocotb testbench: reference model, scoreboard, DRAM shim, tests |
@@ -95,6 +95,11 @@ the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
 
 CI (`.ci/run`) runs `make lint elab mutants test`. You can run a subset of the tests
 with `python3 dv/run_tests.py --filter REGEX` and list them with `--list`.
+
+`python3 dv/unit/page_alloc/prove_split.py` proves with eqy that the page
+allocator split into submodules is equivalent to the single module it
+replaced. It takes both from git and builds them with 8 queues and 64 pages.
+It proved all 201 partitions, outside CI.
 
 ## Measured results
 
