@@ -703,6 +703,16 @@ class DramShim:
                                                     rresp=RESP_OKAY, ruser=0))
         self.b_source.send_nowait(self.BTransaction(bid=0, bresp=RESP_OKAY))
 
+    def inject_b(self, foreign):
+        """Push one B that no write waits for: with a foreign ID it breaks the
+        contract, and with ID 0 in the quiet window after reset it is late."""
+        if foreign:
+            self.counts["unknown_ids"] += 1
+        else:
+            self.counts["late_b"] += 1
+        self.b_source.send_nowait(self.BTransaction(bid=FOREIGN_BID if foreign else 0,
+                                                    bresp=RESP_OKAY))
+
     def send_beat(self, burst, index):
         address = burst.address + index * CELL_BYTES
         data = int.from_bytes(self.memory.read(address, CELL_BYTES), "little")

@@ -46,6 +46,7 @@ STATUS_NAMES = {
 DROP_INVALID = "invalid"
 DROP_FLUSHING = "flushing"
 DROP_BUFFER_FULL = "buffer full"
+DROP_TAIL_OVERFLOW = "tail overflow"
 
 
 @dataclass(frozen=True)
@@ -128,9 +129,10 @@ class PbmModel:
         self.request_index = 0
         self.advance_count = 0
         self.tail_room = None
+        self.tail_full_cause = DROP_BUFFER_FULL
         self.counts = dict.fromkeys(
             ("cells_accepted", "cells_stored", "drop_invalid", "drop_flushing",
-             "drop_buffer_full", "requests_accepted", "requests_real", "refused_empty", "refused_invalid",
+             "drop_buffer_full", "drop_tail_overflow", "requests_accepted", "requests_real", "refused_empty", "refused_invalid",
              "refused_flushed", "flushed_in_line"), 0)
         self.stored_per_queue = [0] * len(self.queues)
 
@@ -172,10 +174,11 @@ class PbmModel:
             self.counts["drop_flushing"] += 1
             return DROP_FLUSHING
         if self.tail_room is not None:
-            # Only set while no page can be taken and nothing leaves the tail
+            # Only set while nothing leaves the tail, with no page or no writeback allowed
             if self.tail_room == 0:
-                self.counts["drop_buffer_full"] += 1
-                return DROP_BUFFER_FULL
+                cause = self.tail_full_cause
+                self.counts["drop_" + cause.replace(" ", "_")] += 1
+                return cause
             self.tail_room -= 1
         cell = Cell(self.serial, queue, tag & TAG_MASK, data, cycle)
         self.serial += 1

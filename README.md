@@ -419,10 +419,24 @@ the `known failures` line without failing.
   claimed a block whose write failed, so write errors around claims are
   tested in modes 0 and 2 only. In mode 2 cells reach the head ahead of
   grants and the flush sweep around a writeback pick makes no write, so
-  that sweep runs in modes 0 and 1 only. No test checks a counter wrapping
-  to zero, `ERROR_STATUS` bits 8 and 9 set by their events, `irq_o` for
-  each enable bit on its own, or that `HEAD_HIGH_WATER` keeps its value
-  across a mode change.
+  that sweep runs in modes 0 and 1 only. No counter can be written, so
+  `top_status_counters_wrap` presets the counter flops to 0xFFFFFFFF through
+  the testbench hierarchy and checks that each wraps to zero at its next
+  event. Its run makes no late response and no write time-out, so
+  `LATE_RESPONSES` and `WRITE_TIMEOUTS` are only seen to hold the preset,
+  and `DROP_TAIL_OVERFLOW`, `DROP_BUFFER_FULL` and `HEAD_MISSES` are not
+  preset, because the testbench polls them for losses. No run within the
+  memory contract makes a head miss on demand, so `top_status_head_miss`
+  takes one from a memory that drops 32 reads and leaves no read ID free.
+- The specification gives no delay from an event to its `ERROR_STATUS`
+  bit, and the design sets two bits later than the cycle of the event.
+  Bit 9 is set two cycles after the handshake of the first cell dropped as
+  tail overflow, and bit 8 three cycles after the missed request leaves the
+  delay line, the cycle before its output is due
+  (`top_status_tail_overflow_cycle` and `top_status_head_miss_cycle`, seed
+  `juniper`, marked as known failures). `irq_o` then follows the bit one
+  cycle later as specified. The other bits were not timed against their
+  events.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
