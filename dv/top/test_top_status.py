@@ -17,7 +17,6 @@ ERROR_NAMES = ("MODE_REFUSED", "READ", "WRITE", "CONTRACT_VIOLATION", "READ_TIME
                "WRITE_TIMEOUT", "LATE_RESPONSE", "PAGES_EXHAUSTED", "HEAD_MISS", "TAIL_OVERFLOW",
                "FLUSH_REFUSED")
 ERROR = {name: HEADER[f"PBM_ERROR_{name}"] for name in ERROR_NAMES}
-ERROR_MASK = HEADER["PBM_ERROR_MASK"]
 FLUSH_START = HEADER["PBM_FLUSH_START"]
 THRESHOLD_MAX = HEADER["PBM_LAZY_THRESHOLD_MASK"]
 
@@ -179,7 +178,7 @@ def counter_problems(env, seen, base=None, override=None):
 
 
 async def after_reset(env, loss=None):
-    """Reset the block and check that the sticky bits, enables and counters read zero."""
+    """Reset the block and check that ERROR_STATUS and IRQ_ENABLE read zero and irq_o is low."""
     env.traffic = None
     await env.reset()
     env.mode_writes_refused = 0
