@@ -356,6 +356,7 @@ class DramShim:
         self.extra_beats = deque()
         self.maybe_poisoned = set()
         self.never_arrived = set()
+        self.lost_b = False
         self.new_counts()
         self.task = cocotb.start_soon(self._run())
 
@@ -571,13 +572,17 @@ class DramShim:
             self.readable[address] = True
             if burst:
                 self.write_events.append((aw_cycle, last_beat, queue_of(burst[0][0]), address))
-            if self.writes_completed in self.config.drop_b_at and self.serial_of is not None:
-                # The block's fate after a write time-out is left open, so either status passes
-                self.counts["dropped_b"] += 1
+            dropped = self.writes_completed in self.config.drop_b_at
+            # Every write uses AWID 0, so once a B is lost the manager cannot tell which
+            # write lost it, and the fate of every later block is left open as well
+            if (dropped or self.lost_b) and self.serial_of is not None:
                 for index in range(beats):
                     serial = self.serial_at.get(address + index * CELL_BYTES)
                     if serial is not None:
                         self.maybe_poisoned.add(serial)
+            if dropped and self.serial_of is not None:
+                self.counts["dropped_b"] += 1
+                self.lost_b = True
                 continue
             resp = RESP_OKAY
             if self.rng.random() < self.config.write_error_rate:

@@ -32,7 +32,8 @@ COUNTER_MASK = 0xFFFF_FFFF
 # Counters that the wrap test's script moves in every run
 SCRIPTED_EVENTS = ("CELLS_ACCEPTED", "CELLS_DEPARTED", "DROP_INVALID", "DROP_FLUSHING",
                    "REQUESTS_ACCEPTED", "REFUSED_EMPTY", "REFUSED_INVALID", "REFUSED_FLUSHED",
-                   "CONTRACT_VIOLATIONS", "FLUSHES", "MODE_REFUSED")
+                   "CONTRACT_VIOLATIONS", "LATE_RESPONSES", "FLUSHES", "MODE_REFUSED",
+                   "READ_TIMEOUTS")
 
 # Counters that the environment polls for losses, and that the wrap test leaves at zero
 WATCHED = ("DROP_TAIL_OVERFLOW", "DROP_BUFFER_FULL", "HEAD_MISSES")
@@ -496,10 +497,13 @@ async def status_counters_wrap(dut):
     0xFFFFFFFF through the hierarchy; the first event of each counter then wraps
     it to zero. Every counter is then compared with the model's count less one,
     or with the preset where the run has no such event. The three loss counters
-    that the environment polls stay at zero."""
+    that the environment polls stay at zero. A read is dropped and another
+    comes after its time-out. No write response is dropped, since the blocks
+    picked after a write time-out are not kept apart in mode 2 (see
+    status_write_timeout_under_traffic)."""
     # Write responses well inside their bound, so that a B pushed between them stays on time
     config = ShimConfig(read_error_beat_rate=0.02, write_error_rate=0.05, drop_burst_at=(3,),
-                        write_latency=WRITE_RESPONSE_MAX // 2)
+                        late_burst_at=(6,), write_latency=WRITE_RESPONSE_MAX // 2)
     env = PbmEnv(dut, seed_name("status-counters-wrap", "juniper"), mode=0, shim=config)
     await env.start()
     await env.set_mode(2)
@@ -570,3 +574,67 @@ async def status_counters_wrap(dut):
     if missing:
         env.problem(env.cycle, None, "an event of every scripted kind", f"none for {missing}")
     await env.check_end(counters=False)
+
+
+async def write_timeout_under_traffic(dut, name, mode):
+    """A write response dropped while cells arrive and leave on 16 queues. Writes
+    go on until the design's own time-out, then stop, every accepted AW gets its
+    W beats, no block is read that was not written, and every cell leaves with
+    its own data, poisoned or not for blocks written after the lost response."""
+    env = PbmEnv(dut, seed_name(name, "juniper"), mode=0, shim=ShimConfig())
+    await env.start()
+    if mode:
+        await env.set_mode(mode)
+    await env.write_register(REG_LAZY_THRESHOLD, 0)
+    await env.write_register(REG_HIGH_WATERMARK, 0)
+    shim = env.shim
+    traffic = Phases(Uniform(16, env.rng, rate_in=0.5, rate_out=0.5), 1_500, 1_500)
+    env.traffic = traffic
+    traffic.start = env.cycle
+    await env.wait_cycles(1_200)
+    shim.config.drop_b_at = (shim.writes_completed + 1,)
+    await wait_for(env, "the dropped write response", lambda: shim.counts["dropped_b"])
+    dropped = env.cycle
+    writes = shim.counts["write_bursts"]
+
+    # The design's own time-out, which may come later when other writes follow
+    while not await env.read_register(COUNTER_ADDRESS["WRITE_TIMEOUTS"]):
+        if traffic.arrivals_done(env.cycle):
+            env.problem(env.cycle, None, "WRITE_TIMEOUTS 1 while the traffic runs", "0")
+            break
+        await env.wait_cycles(16)
+    timed_out = env.cycle
+    await env.wait_cycles(8)
+    at_timeout = shim.counts["write_bursts"]
+    env.log.info(f"[{env.seed}] write response dropped at cycle {dropped} after {writes} writes; "
+                 f"WRITE_TIMEOUTS 1 by cycle {timed_out}, {at_timeout} writes by then")
+    while not traffic.arrivals_done(env.cycle):
+        await env.wait_cycles(100)
+    await env.drain()
+    later = shim.counts["write_bursts"] - at_timeout
+    env.log.info(f"[{env.seed}] {later} AW after the time-out, {len(shim.write_addresses)} AW "
+                 f"without their W beats, ERROR_STATUS 0x"
+                 f"{await env.read_register(REG_ERROR_STATUS):03x}")
+    if later:
+        env.problem(env.cycle, None, "no AW after the write time-out", f"{later} more")
+    if shim.write_addresses:
+        env.problem(env.cycle, None, "the W beats of every accepted AW",
+                    f"{len(shim.write_addresses)} AW without them")
+
+    # The design matches the B that follow the lost one to earlier writes, and may
+    # count them late, which the memory's record cannot tell
+    env.log.info(f"[{env.seed}] LATE_RESPONSES not checked: the B after the lost one answer "
+                 "earlier writes in the design's order")
+    await env.check_end(skip=("LATE_RESPONSES",))
+
+
+@cocotb.test()
+async def status_write_timeout_under_traffic(dut):
+    """A write time-out under traffic in mode 2."""
+    await write_timeout_under_traffic(dut, "status-write-timeout-traffic", 2)
+
+
+@cocotb.test()
+async def status_write_timeout_under_traffic_mode0(dut):
+    """A write time-out under traffic in mode 0."""
+    await write_timeout_under_traffic(dut, "status-write-timeout-traffic-mode0", 0)

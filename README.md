@@ -422,9 +422,9 @@ the `known failures` line without failing.
   that sweep runs in modes 0 and 1 only. No counter can be written, so
   `top_status_counters_wrap` presets the counter flops to 0xFFFFFFFF through
   the testbench hierarchy and checks that each wraps to zero at its next
-  event. Its run makes no late response and no write time-out, so
-  `LATE_RESPONSES` and `WRITE_TIMEOUTS` are only seen to hold the preset,
-  and `DROP_TAIL_OVERFLOW`, `DROP_BUFFER_FULL` and `HEAD_MISSES` are not
+  event. Its run has no write time-out (see the write time-out item
+  below), so `WRITE_TIMEOUTS` is only seen to hold the preset, and
+  `DROP_TAIL_OVERFLOW`, `DROP_BUFFER_FULL` and `HEAD_MISSES` are not
   preset, because the testbench polls them for losses. No run within the
   memory contract makes a head miss on demand, so `top_status_head_miss`
   takes one from a memory that drops 32 reads and leaves no read ID free.
@@ -437,6 +437,21 @@ the `known failures` line without failing.
   `juniper`, marked as known failures). `irq_o` then follows the bit one
   cycle later as specified. The other bits were not timed against their
   events.
+- A write time-out under traffic loses cells. When the memory drops one
+  write response while writes go on (`top_status_write_timeout_under_traffic`
+  in mode 2 and `_mode0` in mode 0, seed `juniper`, 16 queues at 50% load,
+  marked as known failures), the design matches the later responses to
+  earlier writes, as every write uses AWID 0, and times out only when the
+  writes pause (cycle 2,724 for a response dropped at cycle 1,300 in mode
+  2, and 1,756 for one dropped at 1,232 in mode 0). No AW follows its time-out,
+  but one AW in mode 2 and two in mode 0 that were already accepted never
+  get their W beats. Their blocks are later read from DRAM although nothing
+  was written there, and their cells leave poisoned (4 in mode 2 and 16 in
+  mode 0) where the specification has buffered cells leave from SRAM. The
+  testbench accepts either status for the cells of every block written
+  after the lost response, and does not check `LATE_RESPONSES` in these
+  runs, because it cannot tell which write the design holds the response
+  to have missed.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
