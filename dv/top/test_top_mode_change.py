@@ -5,12 +5,12 @@ import dataclasses
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from pbm_directed import buffer_blocks, directed, start
 from pbm_env import (COUNTER_ADDRESS, REG_ERROR_STATUS, REG_FLUSH, REG_FREE_PAGES,
-                     REG_HEAD_OCCUPANCY, REG_HIGH_WATERMARK, REG_LAZY_THRESHOLD, REG_MODE,
-                     REG_QUEUE_OCCUPANCY, REG_STATUS, REG_TAIL_OCCUPANCY, PbmEnv, TestFailure,
-                     seed_name)
+                     REG_HEAD_OCCUPANCY, REG_MODE, REG_QUEUE_OCCUPANCY, REG_STATUS,
+                     REG_TAIL_OCCUPANCY, TestFailure)
 from pbm_model import MODES, PAGE_COUNT
-from pbm_traffic import LINE_RATE, Directed, Phases, Scripted, Uniform
+from pbm_traffic import LINE_RATE, Phases, Scripted, Uniform
 
 # Register fields, from the specification
 STATUS_IDLE = 1 << 0
@@ -117,8 +117,7 @@ async def run_phase(env, mode, rate=LINE_RATE, run_cycles=PHASE_RUN_CYCLES, swit
 
 
 async def transitions(dut, name, sequence, mode2_rate=LINE_RATE):
-    env = PbmEnv(dut, seed_name(name, "hazel"), mode=0)
-    await env.start()
+    env = await start(dut, name, "hazel")
     for mode in sequence:
         await run_phase(env, mode, rate=mode2_rate if mode == 2 else LINE_RATE)
     env.model.mode = widest_bounds(env, (0,) + tuple(sequence))
@@ -223,8 +222,7 @@ async def drain_script(env, arrivals, departures):
 @cocotb.test()
 async def mode_write_refused_while_busy(dut):
     """MODE writes under traffic, with cells buffered, of 3, and during a change."""
-    env = PbmEnv(dut, seed_name("mode-write-busy", "hazel"), mode=0)
-    await env.start()
+    env = await start(dut, "mode-write-busy", "hazel")
     refused = 0
 
     # Write under traffic
@@ -274,8 +272,7 @@ async def mode_write_refused_while_busy(dut):
 @cocotb.test()
 async def mode_write_with_offers(dut):
     """A cell, a request or both offered in the access cycle of a MODE write."""
-    env = PbmEnv(dut, seed_name("mode-write-offers", "hazel"), mode=0)
-    await env.start()
+    env = await start(dut, "mode-write-offers", "hazel")
     refused = 0
     cells = 0
 
@@ -337,8 +334,7 @@ def credit_queue_state(dut, queue):
 @cocotb.test()
 async def mode_change_after_credit(dut):
     """A switch from mode 0 to 1 while a queue holds credit and a negative deficit."""
-    env = PbmEnv(dut, seed_name("mode-change-credit", "hazel"), mode=0)
-    await env.start()
+    env = await start(dut, "mode-change-credit", "hazel")
 
     # One cell and one request: the grant gives b cells of credit and one is used
     queue = 5
@@ -365,20 +361,12 @@ async def mode_change_after_credit(dut):
 @cocotb.test()
 async def mode_write_refused_with_cells_in_dram(dut):
     """A MODE write while every buffered cell sits in DRAM is refused."""
-    env = PbmEnv(dut, seed_name("mode-write-dram", "hazel"), mode=0)
-    await env.start()
-    await env.write_register(REG_LAZY_THRESHOLD, 0)
-    await env.write_register(REG_HIGH_WATERMARK, 0)
-    traffic = Directed(rng=env.rng)
-    env.traffic = traffic
+    env = await start(dut, "mode-write-dram", "hazel", lazy=0)
+    traffic = directed(env)
     block = MODES[0].block
 
     # Write one block of each of 12 queues to DRAM, with no request for them
-    cycle = env.cycle + 10
-    for queue in range(40, 52):
-        cycle = traffic.add_cells(cycle, queue, block)
-    while env.cycle < cycle + 400:
-        await env.wait_cycles(1)
+    await buffer_blocks(env, traffic, range(40, 52), 400)
     tail = await env.read_register(REG_TAIL_OCCUPANCY)
     free = await env.read_register(REG_FREE_PAGES)
     status = await env.read_register(REG_STATUS)

@@ -2,10 +2,9 @@
 
 import cocotb
 
-from pbm_env import (COUNTER_ADDRESS, REG_ERROR_STATUS, REG_FREE_PAGES, REG_HIGH_WATERMARK,
-                     REG_LAZY_THRESHOLD, REG_PAGE_LIMIT, PbmEnv, seed_name)
+from pbm_directed import buffer_blocks, directed, start
+from pbm_env import COUNTER_ADDRESS, REG_ERROR_STATUS, REG_FREE_PAGES, REG_PAGE_LIMIT
 from pbm_model import MODES, PAGE_COUNT
-from pbm_traffic import Directed
 
 ERROR_MODE_REFUSED = 1 << 0
 CLEAR_CYCLES = 8
@@ -39,20 +38,12 @@ async def expect_refused_flag(env, label):
 @cocotb.test()
 async def page_limit_refused_while_busy(dut):
     """A PAGE_LIMIT write with cells buffered or during a clear is refused and counted."""
-    env = PbmEnv(dut, seed_name("page-limit-busy", "juniper"), mode=0)
-    await env.start()
-    await env.write_register(REG_LAZY_THRESHOLD, 0)
-    await env.write_register(REG_HIGH_WATERMARK, 0)
-    traffic = Directed(rng=env.rng)
-    env.traffic = traffic
+    env = await start(dut, "page-limit-busy", "juniper", lazy=0)
+    traffic = directed(env)
     block = MODES[0].block
 
     # Buffer a block on each queue, then write a limit
-    cycle = env.cycle + 10
-    for queue in QUEUES:
-        cycle = traffic.add_cells(cycle, queue, block)
-    while env.cycle < cycle + 200:
-        await env.wait_cycles(1)
+    await buffer_blocks(env, traffic, QUEUES, 200)
     taken = PAGE_COUNT - await env.read_register(REG_FREE_PAGES)
     await env.apb_write_now(REG_PAGE_LIMIT, REGION)
     env.mode_writes_refused += 1
