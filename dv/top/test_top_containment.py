@@ -2,12 +2,13 @@
 
 import cocotb
 
+from pbm_directed import buffer_blocks, directed, start, wait_until
 from pbm_env import (COUNTER_ADDRESS, REG_ERROR_STATUS, REG_FLUSH, REG_HIGH_WATERMARK,
-                     REG_IRQ_ENABLE, REG_LAZY_THRESHOLD, REG_STATUS, PbmEnv, TestFailure, run_case,
+                     REG_IRQ_ENABLE, REG_LAZY_THRESHOLD, REG_STATUS, TestFailure, run_case,
                      seed_name)
 from pbm_memory import ShimConfig, queue_of
 from pbm_model import MODES, PAGE_COUNT, READ_LATENCY_MAX, SLOTS, STATUS_NAMES
-from pbm_traffic import Directed, FlushWindow, HotSpot, Phases, Single, Subset, Uniform
+from pbm_traffic import FlushWindow, HotSpot, Phases, Single, Subset, Uniform
 
 FLUSHED_QUEUE = 7
 EMPTY_QUEUE = 300
@@ -36,27 +37,11 @@ REFILL_QUEUES = 64
 SPREAD = 8
 
 
-async def start(dut, name, default_seed, mode=0, shim=None, lazy=None):
-    env = PbmEnv(dut, seed_name(name, default_seed), mode=0, shim=shim)
-    await env.start()
-    if mode:
-        await env.set_mode(mode)
-    if lazy is not None:
-        await env.write_register(REG_LAZY_THRESHOLD, lazy)
-        await env.write_register(REG_HIGH_WATERMARK, lazy)
-    return env
-
-
-def background_traffic(env, members=BACKGROUND, load=BACKGROUND_LOAD, reserved=(FLUSHED_QUEUE,)):
-    pattern = Subset(env.model.mode.queues, env.rng, members=members, rate_in=load, rate_out=load)
-    traffic = Directed(pattern, reserved=reserved)
-    env.traffic = traffic
-    return traffic
-
-
-async def wait_until(env, cycle):
-    while env.cycle < cycle:
-        await env.wait_cycles(1)
+def subset_traffic(env, members=BACKGROUND, rate_in=BACKGROUND_LOAD, rate_out=BACKGROUND_LOAD,
+                   reserved=()):
+    pattern = Subset(env.model.mode.queues, env.rng, members=members, rate_in=rate_in,
+                     rate_out=rate_out)
+    return directed(env, pattern, reserved)
 
 
 async def flush_at(env, traffic, queue, effective):
@@ -73,6 +58,10 @@ async def finish(env, traffic, settle=0):
     await env.wait_cycles(settle)
     await env.drain()
     await env.check_end()
+
+
+def requests_in_line(env, queue):
+    return sum(1 for entry in env.model.in_line if entry.queue == queue)
 
 
 def writes_of(env, queue, after):
@@ -101,7 +90,7 @@ async def flush_hot_queue(dut, name, mode):
     env.arm_flush(queue, write_cycle + 1)
     traffic.flush_cycle = write_cycle + 1
     recent_reads = len(reads_of(env, queue, write_cycle - READ_LATENCY_MAX))
-    in_line = sum(1 for entry in env.model.in_line if entry.queue == queue)
+    in_line = requests_in_line(env, queue)
     env.log.info(f"[{env.seed}] mode {mode}: flush of queue {queue} written in cycle {write_cycle}")
     while await env.read_register(REG_FLUSH) >> 31:
         await env.wait_cycles(16)
@@ -157,10 +146,7 @@ async def flush_during_write_burst_mode2(dut):
 
 async def flush_write_burst(dut, name, mode):
     env = await start(dut, name, "rowan", mode=mode, lazy=0)
-    members = BACKGROUND + (FLUSHED_QUEUE, FLUSHED_QUEUE)
-    pattern = Subset(MODES[mode].queues, env.rng, members=members, rate_in=0.6, rate_out=0.3)
-    traffic = Directed(pattern)
-    env.traffic = traffic
+    traffic = subset_traffic(env, BACKGROUND + (FLUSHED_QUEUE, FLUSHED_QUEUE), 0.6, 0.3)
     await env.wait_cycles(3_000)
     first_beat = True
     while True:
@@ -171,7 +157,7 @@ async def flush_write_burst(dut, name, mode):
             first_beat = bool(int(dut.m_axi_wready.value) and int(dut.m_axi_wlast.value))
     seen = env.cycle
     traffic.reserved.add(FLUSHED_QUEUE)
-    pending = sum(1 for entry in env.model.in_line if entry.queue == FLUSHED_QUEUE)
+    pending = requests_in_line(env, FLUSHED_QUEUE)
     write_cycle, ended = await env.flush_queue(FLUSHED_QUEUE, traffic)
     env.log.info(f"[{env.seed}] first W beat of queue {FLUSHED_QUEUE} in cycle {seen}, flush in effect "
                  f"from cycle {write_cycle + 1}, ended by {ended}; {pending} requests in the delay line")
@@ -202,15 +188,12 @@ async def flush_racing_transfers_mode2(dut):
 
 async def flush_transfers(dut, name, mode):
     env = await start(dut, name, "rowan", mode=mode)
-    members = BACKGROUND + (FLUSHED_QUEUE,)
-    pattern = Subset(MODES[mode].queues, env.rng, members=members, rate_in=0.4, rate_out=0.38)
-    traffic = Directed(pattern)
-    env.traffic = traffic
+    traffic = subset_traffic(env, BACKGROUND + (FLUSHED_QUEUE,), 0.4, 0.38)
     results = []
     for delay in (1_500, 1_013):
         await env.wait_cycles(delay)
         traffic.reserved.add(FLUSHED_QUEUE)
-        pending = sum(1 for entry in env.model.in_line if entry.queue == FLUSHED_QUEUE)
+        pending = requests_in_line(env, FLUSHED_QUEUE)
         buffered = len(env.model.queues[FLUSHED_QUEUE])
         write_cycle, ended = await env.flush_queue(FLUSHED_QUEUE, traffic)
         results.append((write_cycle + 1, ended, pending, buffered))
@@ -239,7 +222,7 @@ async def flush_sweep_writeback_pick_mode1(dut):
 
 async def writeback_pick_sweep(dut, name, mode):
     env = await start(dut, name, "rowan", mode=mode, lazy=0)
-    traffic = background_traffic(env)
+    traffic = subset_traffic(env, reserved=(FLUSHED_QUEUE,))
     block = MODES[mode].block
     await env.wait_cycles(500)
 
@@ -306,13 +289,16 @@ async def grant_sweep(env, traffic, offsets, dram, phase=None):
     return outcome, phase
 
 
-async def calibrate_grant(env, traffic):
-    """Cycles from the request to its AR, and to its grant by the architecture's path."""
+async def calibrate_grant(dut, name, mode):
+    """Start with eager writeback, and measure the cycles from the request to
+    its AR, and to its grant by the architecture's path."""
+    env = await start(dut, name, "rowan", mode=mode, lazy=0)
+    traffic = directed(env)
     calibration, phase = await grant_sweep(env, traffic, [None], dram=True)
     to_ar = calibration["calibration"]
     if to_ar is None:
         raise TestFailure(f"[{env.seed}] calibration: the request of queue {FLUSHED_QUEUE} read nothing")
-    return to_ar, to_ar - GRANT_TO_AR, phase
+    return env, traffic, to_ar, to_ar - GRANT_TO_AR, phase
 
 
 @cocotb.test()
@@ -328,10 +314,7 @@ async def flush_sweep_grant_read_mode1(dut):
 
 
 async def grant_read_sweep(dut, name, mode):
-    env = await start(dut, name, "rowan", mode=mode, lazy=0)
-    traffic = Directed(rng=env.rng)
-    env.traffic = traffic
-    to_ar, grant, phase = await calibrate_grant(env, traffic)
+    env, traffic, to_ar, grant, phase = await calibrate_grant(dut, name, mode)
     outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 5 + SPREAD), dram=True,
                                    phase=phase)
     env.log.info(f"[{env.seed}] request to AR {to_ar} cycles, grant taken {grant} cycles after the "
@@ -355,10 +338,7 @@ async def flush_sweep_grant_transfer_mode1(dut):
 
 
 async def grant_transfer_sweep(dut, name, mode):
-    env = await start(dut, name, "rowan", mode=mode, lazy=0)
-    traffic = Directed(rng=env.rng)
-    env.traffic = traffic
-    to_ar, grant, phase = await calibrate_grant(env, traffic)
+    env, traffic, to_ar, grant, phase = await calibrate_grant(dut, name, mode)
     await env.write_register(REG_LAZY_THRESHOLD, SLOTS - 1)
     await env.write_register(REG_HIGH_WATERMARK, SLOTS - 1)
     outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 9 + SPREAD), dram=False,
@@ -447,16 +427,20 @@ async def check_sticky_bits(env, enabled):
                           f"0x{cleared:03x} with irq_o {irq_cleared}")
 
 
+async def fault_run(dut, name, mode, config, enabled):
+    """A light uniform run against a faulty memory, with irq_o enabled for the given error bits."""
+    async def enable_irq(env):
+        await env.write_register(REG_IRQ_ENABLE, enabled)
+
+    return await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=6_000,
+                          shim=config, fixed_delay=False, setup=enable_irq)
+
+
 async def memory_errors(dut, name, mode):
     """Read and write errors, a dropped and a short burst, in one run of the given mode."""
     config = ShimConfig(read_error_beat_rate=0.01, read_error_burst_rate=0.005,
                         write_error_rate=0.02, drop_burst_at=(40,), short_burst_at=(60,))
-
-    async def enable_read_error_irq(env):
-        await env.write_register(REG_IRQ_ENABLE, ERROR_READ)
-
-    env = await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=6_000,
-                         shim=config, fixed_delay=False, setup=enable_read_error_irq)
+    env = await fault_run(dut, name, mode, config, ERROR_READ)
     counts = env.shim.counts
     zero = sum(1 for serial in env.shim.never_arrived if serial in env.shim.poisoned)
     env.log.info(f"[{env.seed}] poisoned outputs {env.scoreboard.poisoned_outputs}, of them "
@@ -483,13 +467,9 @@ async def memory_errors_mode2(dut):
 
 async def contract_faults(dut, name, mode):
     """Unknown R and B IDs, a beat after RLAST and a burst after its time-out, in one run."""
-    async def enable_contract_irq(env):
-        await env.write_register(REG_IRQ_ENABLE, ERROR_CONTRACT)
-
     config = ShimConfig(unknown_id_at=(8_000,), unknown_b_at=(8_500,), long_burst_at=(5,),
                         late_burst_at=(10,))
-    env = await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=6_000,
-                         shim=config, fixed_delay=False, setup=enable_contract_irq)
+    env = await fault_run(dut, name, mode, config, ERROR_CONTRACT)
     counts = env.shim.counts
     env.log.info(f"[{env.seed}] memory {env.shim.summary()}")
     sent = (counts["unknown_ids"], counts["late_bursts"], counts["late_beats"])
@@ -538,8 +518,7 @@ async def dr8_late_read_burst(dut):
 async def dr8_missing_write_response(dut):
     """DR-8: a write response that never comes stops writes, and buffered cells still leave."""
     env = await start(dut, "dr8-missing-b", "rowan", shim=ShimConfig(drop_b_at=(1,)), lazy=0)
-    traffic = Directed(rng=env.rng)
-    env.traffic = traffic
+    traffic = directed(env)
     block = MODES[0].block
     begin = env.cycle + 10
     traffic.add_cells(begin, 5, block)
@@ -576,14 +555,10 @@ async def page_limit_exhaustion_and_recovery(dut):
     """With 8 pages, writeback waits for pages, and resumes as consumed blocks free them."""
     env = await start(dut, "page-limit-recovery", "rowan", lazy=0)
     await env.set_page_limit(8)
-    traffic = Directed(rng=env.rng)
-    env.traffic = traffic
+    traffic = directed(env)
     block = MODES[0].block
     queues = list(range(100, 112))
-    cycle = env.cycle + 10
-    for queue in queues:
-        cycle = traffic.add_cells(cycle, queue, block)
-    await wait_until(env, cycle + 400)
+    await buffer_blocks(env, traffic, queues, 400)
     status = await env.read_register(REG_STATUS)
     errors = await env.read_register(REG_ERROR_STATUS)
     written = env.shim.counts["write_bursts"]
@@ -629,8 +604,7 @@ async def page_exhaustion_buffer_full_mode1(dut):
 async def page_exhaustion(dut, name, mode):
     env = await start(dut, name, "rowan", mode=mode)
     await env.set_page_limit(0)
-    traffic = Directed(rng=env.rng)
-    env.traffic = traffic
+    traffic = directed(env)
     queues = MODES[mode].queues
     extra = 40
     env.model.tail_room = SLOTS
@@ -682,10 +656,7 @@ async def page_exhaustion(dut, name, mode):
 async def placeholders(dut, name, mode_number, empty_queue):
     env = await start(dut, name, "rowan", mode=mode_number)
     mode = MODES[mode_number]
-    members = (3, 4, 5, FLUSHED_QUEUE)
-    pattern = Subset(mode.queues, env.rng, members=members, rate_in=0.5, rate_out=0.45)
-    traffic = Directed(pattern)
-    env.traffic = traffic
+    traffic = subset_traffic(env, (3, 4, 5, FLUSHED_QUEUE), 0.5, 0.45)
     begin = env.cycle + 20
 
     # Mode 0 has no invalid queue number, since every 9-bit number names a queue
