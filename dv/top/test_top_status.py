@@ -72,6 +72,34 @@ class Irq:
         return [cycle for cycle in range(first, last + 1) if self.levels.get(cycle)]
 
 
+class Responses:
+    """R and B handshakes as (cycle, ID, response), counted like the irq_o record."""
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = []
+        self.writes = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.env.sim_cycle() - 1
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.writes.append((cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                self.reads.append((cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rresp.value)))
+
+    @staticmethod
+    def first(records, after, match):
+        """Cycle of the first record from cycle after on that matches, in the testbench's count."""
+        for cycle, ident, response in records:
+            if cycle >= after and match(ident, response):
+                return cycle + 1
+        return None
+
+
 async def write_at(env, address, value):
     """Write a register; return its access cycle."""
     dut = env.dut
@@ -221,31 +249,48 @@ async def write_block(env, traffic, queue):
 async def status_irq_each_enable(dut):
     """Each ERROR_STATUS bit but 8 and 9 set by its own event, in mode 0: with only
     that bit enabled irq_o rises, with any other single bit enabled it stays low,
-    and writing one clears the bit and drops irq_o. Bits 8 and 9 have their own tests."""
-    env = PbmEnv(dut, seed_name("status-irq-each-enable", "juniper"), mode=0,
-                 shim=ShimConfig())
+    and writing one clears the bit and drops irq_o. Bits 8 and 9 have their own
+    tests. irq_o must rise in the second cycle after a refused MODE or FLUSH
+    write, and after an R or B handshake at any time before the bit is read."""
+    await irq_each_enable(dut, "status-irq-each-enable", exact=False)
+
+
+@cocotb.test()
+async def status_irq_each_enable_cycle(dut):
+    """The events of status_irq_each_enable, with irq_o required to rise in the
+    second cycle after the R or B handshake that sets bits 1, 2, 3 and 6."""
+    await irq_each_enable(dut, "status-irq-each-enable-cycle", exact=True)
+
+
+async def irq_each_enable(dut, name, exact):
+    env = PbmEnv(dut, seed_name(name, "juniper"), mode=0, shim=ShimConfig())
     await env.start()
     irq = Irq(env)
+    responses = Responses(env)
     shim = env.shim
     config = shim.config
 
     # A B in the quiet window after reset is late
     async def late_response():
+        start = env.sim_cycle()
         shim.inject_b(foreign=False)
         await env.wait_cycles(20)
         if env.sim_cycle() - shim.checker.reset_release >= RESET_QUIET_CYCLES:
             raise TestFailure(f"[{env.seed}] the B left the quiet window after reset")
-    await sticky_event(env, irq, "LATE_RESPONSE", late_response)
+        return Responses.first(responses.writes, start, lambda ident, response: True)
+    await sticky_event(env, irq, "LATE_RESPONSE", late_response, exact=exact)
 
+    # A write takes effect at the end of its access cycle
     async def mode_refused():
-        await write_at(env, REG_MODE, 3)
+        access = await write_at(env, REG_MODE, 3)
         env.mode_writes_refused += 1
+        return access + 1
     await sticky_event(env, irq, "MODE_REFUSED", mode_refused)
 
     # A second flush start while the first runs
     async def flush_refused():
         await write_at(env, REG_FLUSH, FLUSH_START | FLUSHED_QUEUE)
-        await write_at(env, REG_FLUSH, FLUSH_START | (FLUSHED_QUEUE + 1))
+        access = await write_at(env, REG_FLUSH, FLUSH_START | (FLUSHED_QUEUE + 1))
         while await env.read_register(REG_FLUSH) >> 31:
             await env.wait_cycles(8)
         env.flushes += 1
@@ -253,6 +298,7 @@ async def status_irq_each_enable(dut):
         if flush != FLUSHED_QUEUE:
             env.problem(env.cycle, None, f"FLUSH {FLUSHED_QUEUE} after the refused start",
                         f"0x{flush:x}")
+        return access + 1
     await sticky_event(env, irq, "FLUSH_REFUSED", flush_refused)
 
     async def pages_exhausted():
@@ -261,9 +307,11 @@ async def status_irq_each_enable(dut):
     await sticky_event(env, irq, "PAGES_EXHAUSTED", pages_exhausted)
 
     async def contract_violation():
+        start = env.sim_cycle()
         shim.inject_b(foreign=True)
         await env.wait_cycles(20)
-    await sticky_event(env, irq, "CONTRACT_VIOLATION", contract_violation)
+        return Responses.first(responses.writes, start, lambda ident, response: ident != 0)
+    await sticky_event(env, irq, "CONTRACT_VIOLATION", contract_violation, exact=exact)
 
     # Blocks to DRAM from here on, one queue per event
     await env.write_register(REG_LAZY_THRESHOLD, 0)
@@ -272,10 +320,12 @@ async def status_irq_each_enable(dut):
     env.traffic = traffic
 
     async def write_error():
+        start = env.sim_cycle()
         config.write_error_rate = 1.0
         await write_block(env, traffic, BLOCK_QUEUES["write error"])
         config.write_error_rate = 0.0
-    await sticky_event(env, irq, "WRITE", write_error)
+        return Responses.first(responses.writes, start, lambda ident, response: response)
+    await sticky_event(env, irq, "WRITE", write_error, exact=exact)
 
     async def read_error():
         queue = BLOCK_QUEUES["read error"]
@@ -286,7 +336,8 @@ async def status_irq_each_enable(dut):
         await wait_for(env, "the read of the block", lambda: shim.read_count_total > reads)
         await env.wait_cycles(READ_LATENCY_MAX + 8)
         config.read_error_burst_rate = 0.0
-    await sticky_event(env, irq, "READ", read_error)
+        return Responses.first(responses.reads, 0, lambda ident, response: response)
+    await sticky_event(env, irq, "READ", read_error, exact=exact)
 
     async def read_timeout():
         queue = BLOCK_QUEUES["read time-out"]
