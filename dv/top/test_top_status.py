@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from pbm_env import (COUNTER_ADDRESS, COUNTERS, REG_ERROR_STATUS, REG_FLUSH, REG_HEAD_HIGH_WATER,
-                     REG_HIGH_WATERMARK, REG_IRQ_ENABLE, REG_LAZY_THRESHOLD, REG_MODE,
+                     REG_HIGH_WATERMARK, REG_IRQ_ENABLE, REG_LAZY_THRESHOLD, REG_MODE, REG_PAGE_LIMIT,
                      REG_TAIL_HIGH_WATER, REG_TAIL_OCCUPANCY, PbmEnv, TestFailure, seed_name)
 from pbm_memory import ShimConfig
 from pbm_model import (DROP_TAIL_OVERFLOW, MODES, PAGE_COUNT, READ_LATENCY_MAX,
@@ -27,6 +27,8 @@ SAMPLE_MARGIN = 4
 # Cycles a time-out takes past its deadline
 TIMEOUT_GRACE = 16
 EVENT_LIMIT = 6_000
+# Cycles from a PAGE_LIMIT write's access cycle to the cycle in which it applies
+LIMIT_LATENCY = 5
 COUNTER_MASK = 0xFFFF_FFFF
 
 # Counters that the wrap test's script moves in every run
@@ -251,7 +253,8 @@ async def status_irq_each_enable(dut):
     that bit enabled irq_o rises, with any other single bit enabled it stays low,
     and writing one clears the bit and drops irq_o. Bits 8 and 9 have their own
     tests. irq_o must rise in the second cycle after a refused MODE or FLUSH
-    write, and after an R or B handshake at any time before the bit is read."""
+    write and after the cycle in which a PAGE_LIMIT of zero applies, and after
+    an R or B handshake at any time before the bit is read."""
     await irq_each_enable(dut, "status-irq-each-enable", exact=False)
 
 
@@ -301,9 +304,17 @@ async def irq_each_enable(dut, name, exact):
         return access + 1
     await sticky_event(env, irq, "FLUSH_REFUSED", flush_refused)
 
+    # Bit 7 is set in the fifth cycle after the access cycle of an accepted PAGE_LIMIT write
     async def pages_exhausted():
-        await env.set_page_limit(0)
+        env.allow_stall = True
+        access = await write_at(env, REG_PAGE_LIMIT, 0)
+        await env.wait_cycles(LIMIT_LATENCY + 4)
+        env.allow_stall = False
+        env.ready_run = 0
+        env.page_limit = 0
+        shim.configure(env.model.mode, page_limit=0)
         await env.set_page_limit(PAGE_COUNT)
+        return access + LIMIT_LATENCY + 1
     await sticky_event(env, irq, "PAGES_EXHAUSTED", pages_exhausted)
 
     async def contract_violation():

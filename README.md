@@ -436,10 +436,11 @@ the `known failures` line without failing.
   missed request leaves the delay line, the cycle before its output is due
   (`top_status_irq_each_enable_cycle`, `top_status_tail_overflow_cycle` and
   `top_status_head_miss_cycle`, seed `juniper`, marked as known failures).
-  Bits 0 and 10 are set in the access cycle of the refused write, and
-  `irq_o` follows every bit one cycle later as specified. The counters may
-  lag their events by up to two cycles, so a delay of two cycles for the
-  bits of port events would match them. Bits 4, 5 and 7 were not timed.
+  Bits 0 and 10 are set in the access cycle of the refused write, bit 7 in
+  the cycle that the specification gives after a `PAGE_LIMIT` write of 0,
+  and `irq_o` follows every bit one cycle later as specified. The counters
+  may lag their events by up to two cycles, so a delay of two cycles for
+  the bits of port events would match them. Bits 4 and 5 were not timed.
 - A write time-out under traffic loses cells. When the memory drops one
   write response while writes go on
   (`top_status_write_timeout_under_traffic` in mode 2 and `_mode0` in mode
