@@ -452,13 +452,13 @@ the `known failures` line without failing.
   in mode 0 that were already accepted never get their W beats. Their blocks
   are later read from DRAM although nothing was written there, and their
   cells leave poisoned (4 in mode 2 and 16 in mode 0) where the
-  specification has buffered cells leave from SRAM. The loss needs an AW
-  that is accepted shortly before the time-out, and the same runs with seeds
-  `alder` and `birch`, which the suite does not run, lost no cell in mode 2,
-  and with `alder` none in mode 0. The testbench accepts either status for
-  the cells of every block written after the lost response, and does not
-  check `LATE_RESPONSES` in these runs, because it cannot tell which write
-  the design holds the response to have missed.
+  specification has buffered cells leave from SRAM. The same runs with seeds
+  `alder` and `birch`, which the suite does not run, left an AW without its
+  W beats only in mode 0 with `birch`, and only that run of the four lost
+  cells. The testbench accepts either status for the cells of every block
+  written after the lost response, and does not check `LATE_RESPONSES` in
+  these runs, because it cannot tell which write the design holds the
+  response to have missed.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
