@@ -71,6 +71,7 @@ module pbm_cover_checker
     logic [31:0] index;
     moment_t decision;
     moment_t grant;
+    moment_t commit;
     moment_t start;
     moment_t reserve;
     moment_t read;
@@ -125,6 +126,7 @@ module pbm_cover_checker
   int unsigned committed_q[MAX_QUEUES];
   int unsigned appended_q[MAX_QUEUES];
   moment_t late_stamp_q[longint unsigned];
+  moment_t commit_stamp_q[longint unsigned];
   logic [CELL_SLOTS-1:0] owned_q;
   queue_t owner_queue_q[CELL_SLOTS];
   int unsigned owner_index_q[CELL_SLOTS];
@@ -184,6 +186,11 @@ module pbm_cover_checker
     trace.index = index;
     trace.decision = grant_decision_q[queue][grant%GRANT_RING];
     trace.grant = grant_moment_q[queue][grant%GRANT_RING];
+    trace.commit = '0;
+    if (commit_stamp_q.exists(key)) begin
+      trace.commit = commit_stamp_q[key];
+      commit_stamp_q.delete(key);
+    end
     trace.start = trace.decision;
     trace.reserve = reserve;
     trace.read = read;
@@ -239,8 +246,14 @@ module pbm_cover_checker
         keys.push_back(key);
       end
     end
+    foreach (commit_stamp_q[key]) begin
+      if (queue_t'(key >> 32) == queue) begin
+        keys.push_back(key);
+      end
+    end
     foreach (keys[i]) begin
       late_stamp_q.delete(keys[i]);
+      commit_stamp_q.delete(keys[i]);
     end
     for (int unsigned s = 0; s < CELL_SLOTS; s++) begin
       if (owner_queue_q[s] == queue) begin
@@ -267,6 +280,7 @@ module pbm_cover_checker
         appended_q[q]  = 0;
       end
       late_stamp_q.delete();
+      commit_stamp_q.delete();
       owned_q = '0;
       block_count_q = 0;
       block_head_q = '0;
@@ -332,9 +346,10 @@ module pbm_cover_checker
         phase_q = (phase_q == block_cells - 1) ? 0 : phase_q + 1;
       end
 
-      // Stamp cells committed after their grant
+      // Stamp commits, marking cells committed after their grant
       if (commit_valid_i && ecqf) begin
         queue = commit_queue_i;
+        commit_stamp_q[cell_key(queue, committed_q[queue])] = now();
         if (committed_q[queue] < granted_q[queue] * block_cells) begin
           late_stamp_q[cell_key(queue, committed_q[queue])] = now();
         end
@@ -433,6 +448,11 @@ module pbm_cover_checker
                  trace.path.name(), after(origin, trace.start.advance), after(origin,
                                                                               trace.reserve.advance
                  ), after(origin, trace.read.advance), after(origin, trace.visible.advance));
+        $display("latency cover: %s worst commit %0d; %s at %0t, %0t, %0t, %0t, %0t, %0t",
+                 trace.path.name(), after(origin, trace.commit.advance),
+                 "decision, grant, commit, reservation, read and visible", trace.decision.stamp,
+                 trace.grant.stamp, trace.commit.stamp, trace.reserve.stamp, trace.read.stamp,
+                 trace.visible.stamp);
       end
     end
     $display("latency cover: longest decision to grant %0d, grant to transfer %0d, %s %0d",
