@@ -804,8 +804,9 @@ The checker keeps the largest figure in ``worst_q`` and the number of cells
 over L in ``over_q``, and the testbench logs both at the end of every run.
 At the end of the simulation the checker also prints the worst transferred
 cell, the worst block cell and the worst cell committed after its grant,
-each with the advance cycles from its decision to its grant, reservation,
-read command and visibility, and the longest of each step over the run. It
+each with the advance cycles from its decision to its grant, commit,
+reservation, read command and visibility, the simulation time of each of
+these steps, and the longest of each step over the run. It
 stops measuring at a read time-out, a contract violation, or a late
 response more than 257 cycles after reset, because the memory has then
 broken its contract. The assertion ``latency_cover_a`` (no cell over L) is

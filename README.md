@@ -113,7 +113,7 @@ reordering random within the contract).
 | Head misses, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
 | Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
-| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision | 123 in the mode 0 uniform run and 158 in the mode 1 fill-then-drain run; the other four runs not measured on the present design (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
+| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision | 122 to 142 in the three mode 0 runs and 146 to 167 in the three mode 1 runs (other runs exceed L, see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
 | `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,767 and 4,028 | `make test` (`top_uc1_*`) |
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
 | Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all three runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
@@ -174,10 +174,10 @@ is instant. The block changes three things.
    from a decision to a landing that egress can see is 147 cycles as built,
    with 56 cycles budgeted for waits (see "Bounds and latency" in
    `doc/architecture.rst`). At most one request passes per advance cycle, so
-   at most L cells that ECQF counts as gone are still in the head. The
-   largest measured figure is 123 advance cycles in the mode 0 uniform run
-   of use case 1 and 158 in the mode 1 fill-then-drain run, but other runs
-   that the specification allows exceed L (see Known issues).
+   at most L cells that ECQF counts as gone are still in the head. In the
+   use case 1 runs every cell is visible within 167 advance cycles of its
+   decision, but runs that start with a backlog of cells in the tail exceed
+   L (see Known issues).
 3. **Read-out.** One more slot is kept for the cell that egress is reading.
 
 The delay line therefore holds D = (Q+1)(b-1) + 1 + L entries, a cell leaves
@@ -362,37 +362,70 @@ the `known failures` line without failing.
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
   DR-12, DR-15 and DR-16 runs.
-- The latency cover L = 208 is exceeded. The simulation-only checker
-  `pbm_cover_checker` counts, for every cell in modes 0 and 1, the advance
-  cycles from the request event that ended its grant's decision period to
-  the cycle in which egress can see the cell. It takes the event count when
-  the decision is launched, so every grant carries its own decision's count.
-  Every top-level run logs the largest figure, and the checker prints the
-  worst transferred cell, block cell and cell committed after its grant step
-  by step (`make test`, the `latency cover:` lines). In every run measured a
-  grant follows its decision by at most 6 advance cycles, fewer than b, so
-  the earlier stamp with the latest decision period gave the same figures,
-  and the excess is real. Before writeback was held back for transfers,
-  block cells stayed within L in use case 1 (at most 142 in mode 0 and 201
-  in mode 1) and the excess lay in the step from a credit grant to the
-  transfer of its cells: 314 of the 320 advance cycles of the worst cell of
-  `top_uc1_mode1_fill_drain`, 1,549 in `top_dr2_read_transfer_phases_mode0`
-  and 3,993 in `top_reset_mid_traffic_mode0`. In that DR-2 run 388 block
-  cells also exceeded L, the worst at 233 with 95 cycles from its grant to
-  its reservation and 131 from its read command to its landing. Since then
-  `top_uc1_mode0_uniform` reaches 123, `top_uc1_mode1_fill_drain` 158, the
-  runs after a reset in mid-traffic 162 to 228, the alternating read and
-  transfer phases 182 in mode 0 and 328 in mode 1,
-  `top_dr17_write_stalls_full_tail_mode1` 3,177 and
-  `top_random_initial_state_mode1` 1,738 with seed `linden` and 2,073 with
-  seed `myrtle`, all without a head miss. In the `myrtle` run the tail read
-  port reads a transfer cell in every cycle from 5,600 to 6,520 with the
-  append ring full, so the cells granted from the tail backlog of the fill
-  reach the head at one per cycle. The other use case 1 runs have not been
-  measured since the change. The concurrent assertion `latency_cover_a` is
-  compiled only with `PBM_CHECK_LATENCY_COVER` defined, because runs that
-  the specification allows still exceed L. The head bound Q(b-1) + b + L is
-  an argument, not a proof.
+- The latency cover L = 208 is exceeded in runs that start with a backlog
+  of cells in the tail. The simulation-only checker `pbm_cover_checker`
+  counts, for every cell in modes 0 and 1, the advance cycles from the
+  request event that ended its grant's decision period, or from its commit
+  if that came after the grant, to the cycle in which egress can see the
+  cell. Every top-level run logs the largest figure, and the checker prints
+  the worst transferred cell, block cell and cell committed after its grant
+  step by step, with the simulation time of each step (`make test`, the
+  `latency cover:` lines). The use case 1 runs stay within L, as do
+  `top_dr2_read_transfer_phases_mode0` (182) and
+  `top_reset_mid_traffic_mode0` (177). These runs exceed it:
+
+  | Run | Largest figure | Cells over L | Worst cell |
+  |---|---|---|---|
+  | `top_smoke_mode0_backpressure` | 378 | 84 | 372 from grant to head append |
+  | `top_registers_occupancy` | 1,190 | 710 | 1,184 from grant to head append |
+  | `top_reset_random_point_mode1` | 548 | 558 | 542 from grant to head append |
+  | `top_reset_mid_traffic_mode2` | 228 | 3 | 222 from grant to head append |
+  | `top_reset_replayed_responses` | 226 | 2 | 220 from grant to head append |
+  | `top_random_initial_state_mode0`, seeds `linden`, `myrtle`, `nettle` | 1,006, 1,138, 1,727 | 717, 911, 1,134 | 1,000, 1,132 and 1,721 from grant to head append |
+  | `top_random_initial_state_mode1`, seeds `linden`, `myrtle` | 1,738, 2,073 | 1,551, 1,697 | 1,732 and 2,067 from grant to head append |
+  | `top_dr2_read_transfer_phases_mode1` | 328 | 78 | 322 from grant to head append |
+  | `top_dr17_write_stalls_full_tail_mode1` | 3,177 | 5,636 | 3,171 from grant to head append |
+  | `top_tail_claims_every_queue_chased` | 3,807 | 11,171 | 3,801 from grant to head append |
+  | `top_mode_change_all_transitions` | 219 | 11 | block cell, 85 from grant to reservation and 127 from read command to landing |
+
+  The figures are the design's. The checker counts request events only, so
+  cycles in which egress backpressure holds the line add nothing. It
+  restarts at a reset and at the clear of a mode change, so no grant carries
+  a decision from before either, and it stamps no phantom grant. In the
+  worst cells of `top_registers_occupancy` and
+  `top_smoke_mode0_backpressure` every clock cycle from grant to head append
+  was an advance cycle. `top_reset_mid_traffic_mode2` returns to mode 0 at
+  its reset, and its figure comes from the mode 0 run after the reset.
+
+  All runs but the mode change lose the time between a credit grant and the
+  head append of its cells. The tail read port reads one cell per cycle and
+  serves its jobs in order, and the head append stream carries one
+  transferred cell per cycle. While a queue has nothing in DRAM, each of its
+  cells reaches the head through both. After a fill that stays below
+  `HIGH_WATERMARK`, most cells are still in the tail when the requests
+  start, because writeback takes only full blocks, and none while the tail
+  is below `LAZY_THRESHOLD`. The fill is 1,000 cycles in
+  `top_registers_occupancy` and `top_random_initial_state_*`, and 2,000
+  cycles in `top_smoke_mode0_backpressure` and after the resets of the
+  reset runs. ECQF then grants one block for every b request events, one
+  cell per cycle, while the cells that keep arriving at 97.7% need the same
+  port. The port then reads in every cycle, and the transfers fall behind
+  their grants until the backlog has passed. The worst cell of
+  `top_registers_occupancy` (queue 304, cell 7) was committed 117 advance
+  cycles before its decision and reached the head 1,184 cycles after its
+  grant. In `top_smoke_mode0_backpressure` the wait ended before the first
+  request left the delay line, so egress backpressure could not yet hold
+  the line. The runs from a full tail wait at the same port, which
+  writeback and claim reads also use. In `top_mode_change_all_transitions`
+  the worst cell is a block cell of the mode 1 phase whose reservation
+  waited behind transferred cells in the append ring, 85 advance cycles
+  after its grant where `doc/architecture.rst` budgets 55.
+
+  None of these runs has a head miss except
+  `top_tail_claims_every_queue_chased` (see the claims item below). The
+  concurrent assertion `latency_cover_a` is compiled only with
+  `PBM_CHECK_LATENCY_COVER` defined, because every run in the table would
+  fail it. The head bound Q(b-1) + b + L is an argument, not a proof.
 - M12 (the list flag of a flushed queue in `pbm_tail_lists`) is waived. It
   survives `top_flush_with_reads_in_flight`, `top_flush_racing_transfers`,
   `top_flush_during_write_burst` and `top_tail_write_timeout_then_flush`.
