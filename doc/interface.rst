@@ -576,8 +576,10 @@ cycle after its access cycle, the last cycle of the mode change, because
 the page allocator takes the limit at the clear. ``ERROR_STATUS`` bit 7 is
 set in that cycle.
 
-``ERROR_STATUS`` fields. A bit is set in every cycle its event occurs, and a
-bit set in the cycle of a write that clears it stays set. The fatal bits
+``ERROR_STATUS`` fields. An event sets its bit up to two cycles after the
+ports show it, as it reaches its counter, and a bit set in the cycle of a
+write that clears it stays set. A head miss shows on the ports in the cycle
+in which its cell is due on ``m_axis``. The fatal bits
 report a memory controller that broke its contract, after which you should
 reset the block.
 

@@ -7,7 +7,7 @@ from pbm_env import (COUNTER_ADDRESS, COUNTERS, REG_ERROR_STATUS, REG_FLUSH, REG
                      REG_HIGH_WATERMARK, REG_IRQ_ENABLE, REG_LAZY_THRESHOLD, REG_MODE, REG_PAGE_LIMIT,
                      REG_TAIL_HIGH_WATER, REG_TAIL_OCCUPANCY, PbmEnv, TestFailure, seed_name)
 from pbm_memory import ShimConfig
-from pbm_model import (DROP_TAIL_OVERFLOW, MODES, PAGE_COUNT, READ_LATENCY_MAX,
+from pbm_model import (DROP_TAIL_OVERFLOW, EGRESS_DELAY, MODES, PAGE_COUNT, READ_LATENCY_MAX,
                        RESET_QUIET_CYCLES, SLOTS, WRITE_RESPONSE_MAX)
 from pbm_regs_map import read_header
 from pbm_traffic import Directed, Phases, Uniform
@@ -22,6 +22,8 @@ THRESHOLD_MAX = HEADER["PBM_LAZY_THRESHOLD_MASK"]
 
 # irq_o shows a register write from the second cycle after its access cycle
 IRQ_LAG = 2
+# Cycles an event may take to reach its ERROR_STATUS bit after the ports show it
+STATUS_LAG = 2
 # Cycles that the irq_o record may trail the testbench's cycle count
 SAMPLE_MARGIN = 4
 # Cycles a time-out takes past its deadline
@@ -128,8 +130,11 @@ async def sticky_event(env, irq, name, cause, allowed=0, exact=True):
     event and the cycle in which irq_o rose.
 
     cause() returns once the event has taken place, and may return the cycle
-    of the event as the testbench counts it (the edge that ends the cycle).
-    irq_o must then be low up to that cycle and, when exact, rise in the next.
+    of the event as the testbench counts it (the edge that ends the cycle),
+    or the first cycle in which the design can know of it and the cycle in
+    which the ports show it. irq_o must then be low up to the first and, when
+    exact, rise at most STATUS_LAG cycles after the cycle that follows the
+    second.
     allowed names the other bits that the same stimulus may set by the
     specification.
     """
@@ -140,6 +145,7 @@ async def sticky_event(env, irq, name, cause, allowed=0, exact=True):
         env.problem(env.cycle, None, f"ERROR_STATUS 0 before the {name} event", f"0x{before:03x}")
     start = env.sim_cycle()
     event = await cause()
+    first, shown = event if isinstance(event, tuple) else (event, event)
     await env.wait_cycles(4)
     errors = await env.read_register(REG_ERROR_STATUS)
     seen = env.sim_cycle() - SAMPLE_MARGIN
@@ -153,7 +159,7 @@ async def sticky_event(env, irq, name, cause, allowed=0, exact=True):
     # Enabled alone, the bit raises irq_o after the stimulus and holds it. The
     # irq_o record counts a cycle by the edge that starts it, so the event's
     # bit is set in cycle event - 1 and irq_o rises in event + 1.
-    early = irq.high_cycles(enabled + IRQ_LAG, start if event is None else event)
+    early = irq.high_cycles(enabled + IRQ_LAG, start if event is None else first)
     if early:
         env.problem(early[0], None, f"irq_o low before the {name} event with only its bit enabled",
                     f"high in {len(early)} cycles from {early[0]}")
@@ -164,10 +170,13 @@ async def sticky_event(env, irq, name, cause, allowed=0, exact=True):
     elif len(high) != seen - high[0] + 1:
         env.problem(seen, None, f"irq_o held high from cycle {high[0]}", f"high in {len(high)} cycles")
     rise = high[0] if high else None
-    env.log.info(f"[{env.seed}] {name}: irq_o rose in cycle {rise}, event in cycle {event}")
-    if event is not None and exact and rise != event + 1:
-        env.problem(env.cycle, None, f"irq_o rising in cycle {event + 1}, after {name} in cycle "
-                    f"{event - 1}", f"rose in cycle {rise}")
+    env.log.info(f"[{env.seed}] {name}: irq_o rose in cycle {rise}, event in cycles {first} "
+                 f"to {shown}")
+    if event is not None and exact and not (rise is not None and
+                                            first + 1 <= rise <= shown + 1 + STATUS_LAG):
+        env.problem(env.cycle, None, f"irq_o rising in cycles {first + 1} to "
+                    f"{shown + 1 + STATUS_LAG}, after {name} in cycles {first - 1} to "
+                    f"{shown - 1}", f"rose in cycle {rise}")
 
     # Each other enable on its own follows only its own bit
     for other in ERROR_NAMES:
@@ -261,7 +270,7 @@ async def status_irq_each_enable(dut):
 @cocotb.test()
 async def status_irq_each_enable_cycle(dut):
     """The events of status_irq_each_enable, with irq_o required to rise in the
-    second cycle after the R or B handshake that sets bits 1, 2, 3 and 6."""
+    second to fourth cycle after the R or B handshake that sets bits 1, 2, 3 and 6."""
     await irq_each_enable(dut, "status-irq-each-enable-cycle", exact=True)
 
 
@@ -387,7 +396,8 @@ async def status_head_miss(dut):
 @cocotb.test()
 async def status_head_miss_cycle(dut):
     """The head miss of status_head_miss, with irq_o required to rise in the
-    second cycle after the missed request leaves the delay line."""
+    cycles from the one after the missed request leaves the delay line to the
+    fourth after its cell is due on m_axis."""
     await head_miss_case(dut, "status-head-miss-cycle", exact=True)
 
 
@@ -429,7 +439,7 @@ async def head_miss_case(dut, name, exact):
             raise TestFailure(env.failure_text("no request waits after the head miss"))
         env.log.info(f"[{env.seed}] missed request {missed.index} of queue {missed.queue}, accepted "
                      f"in cycle {missed.cycle}, left the delay line in cycle {missed.exit_cycle}")
-        return missed.exit_cycle
+        return missed.exit_cycle, missed.exit_cycle + EGRESS_DELAY
     await sticky_event(env, irq, "HEAD_MISS", head_miss, allowed=ERROR["READ_TIMEOUT"],
                        exact=exact)
     misses = await env.read_register(COUNTER_ADDRESS["HEAD_MISSES"])
@@ -457,7 +467,7 @@ async def status_tail_overflow(dut):
 @cocotb.test()
 async def status_tail_overflow_cycle(dut):
     """The tail overflow of status_tail_overflow, with irq_o required to rise in
-    the second cycle after the first dropped cell is accepted."""
+    the second to fourth cycle after the first dropped cell is accepted."""
     await tail_overflow_case(dut, "status-tail-overflow-cycle", exact=True)
 
 

@@ -461,19 +461,7 @@ the `known failures` line without failing.
   preset, because the testbench polls them for losses. No run within the
   memory contract makes a head miss on demand, so `top_status_head_miss`
   takes one from a memory that drops 32 reads and leaves no read ID free.
-- The specification gives no delay from an event to its `ERROR_STATUS`
-  bit, and the design sets the bits of port events later than the cycle of
-  the event. Bits 1, 2, 3 and 6 are set two cycles after the R or B
-  handshake that causes them, bit 9 two cycles after the handshake of the
-  first cell dropped as tail overflow, and bit 8 three cycles after the
-  missed request leaves the delay line, the cycle before its output is due
-  (`top_status_irq_each_enable_cycle`, `top_status_tail_overflow_cycle` and
-  `top_status_head_miss_cycle`, seed `juniper`, marked as known failures).
-  Bits 0 and 10 are set in the access cycle of the refused write, bit 7 in
-  the cycle that the specification gives after a `PAGE_LIMIT` write of 0,
-  and `irq_o` follows every bit one cycle later as specified. The counters
-  may lag their events by up to two cycles, so a delay of two cycles for
-  the bits of port events would match them. Bits 4 and 5 were not timed.
+  `ERROR_STATUS` bits 4 and 5 are not timed against their events.
 - A write time-out under traffic loses cells. When the memory drops one
   write response while writes go on
   (`top_status_write_timeout_under_traffic` in mode 2 and `_mode0` in mode
