@@ -111,9 +111,12 @@ a cell passes through the steps below.
    refused or idle entry.
 #. **Writeback.** A queue with at least b unwritten cells, no credit and no
    flush is writeback-ready while the tail holds ``LAZY_THRESHOLD`` cells or
-   more. The writeback find-first picks one ready queue
-   per cycle. A pick takes a write record and b cells of write-buffer room,
-   and asks ``pbm_page_alloc`` to append a block to the queue's page chain.
+   more. A queue with nothing in DRAM and uncovered requests is held back
+   until the tail holds more cells than both ``HIGH_WATERMARK`` and
+   Q(b-1), since its next grant would otherwise claim the block and read it
+   from the tail a second time. The writeback find-first picks one ready
+   queue per cycle. A pick takes a write record and b cells of write-buffer
+   room, and asks ``pbm_page_alloc`` to append a block to the queue's page chain.
    The tail reader then pops the b cells from the tail list without freeing
    them, into the write buffer, and ``pbm_mem_port`` writes them as one AXI
    burst. The write response retires the record, the queue's count of

@@ -291,3 +291,20 @@ The cases below were found while the design was built and tested.
      - ``replenish_mode2_mixed`` (reference with the same rule): passing.
        ``top_uc2_mode2_fill_drain``: one head miss left, failing (known
        issue)
+   * - DR-24
+     - Mode 0 at 97.7%: 7 cells parked in each of queues 64 to 511 hold the
+       tail at 3,136 cells, above ``HIGH_WATERMARK``, and every active queue
+       is requested as soon as its cells arrive. Above the watermark a queue
+       with nothing in DRAM and uncovered requests is written, and its next
+       grant claims the block and reads it from the tail again. 14.4% of
+       cells are claimed and 6.0% re-read, the tail read port has no cycle
+       to spare, 655 cells are dropped by tail overflow and 44 requests
+       miss.
+     - tail overflow, head miss
+     - Such a queue is held back until the tail holds more cells than both
+       ``HIGH_WATERMARK`` and Q(b-1). The partial-block term of the tail
+       bound is already the larger of the two, so the bound is unchanged.
+     - ``top_tail_claims_every_queue_chased``: 9.7% claimed, 5.1% re-read,
+       259 cells dropped and 53 misses, failing (known issue).
+       ``top_dr3_bresp_*_during_claimed_transfer``,
+       ``top_claimed_transfer_bresp_offsets``, ``top_uc1_*``: passing

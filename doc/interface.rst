@@ -480,8 +480,9 @@ all four strobes are high, and is ignored otherwise.
      - ``HIGH_WATERMARK``
      - RW
      - 3072
-     - Bits 12:0. Total tail cells above which a queue with uncovered
-       requests is also written back.
+     - Bits 12:0. A queue with uncovered requests and nothing in DRAM is
+       also written back while the tail holds more cells than both this
+       value and Q(b-1) (3,584 in mode 0, 3,840 in mode 1, 192 in mode 2).
    * - 0x018
      - ``DRAM_BASE``
      - RW

@@ -123,6 +123,7 @@ package pbm_pkg;
     logic [PAGE_BLOCK_BITS:0] page_blocks;
     dl_slot_t delay_entries;
     slot_count_t head_target;
+    slot_count_t partial_cells;
   } mode_cfg_t;
 
   typedef mode_cfg_t [NUM_MODES-1:0] mode_table_t;
@@ -139,6 +140,11 @@ package pbm_pkg;
   // grant-to-TVALID path beyond the request-to-cell delay, rounded up.
   localparam int unsigned HEAD_TARGET_MODE2 = 40;
 
+  // Most unwritten cells that partial blocks can hold, Q(b-1)
+  localparam int unsigned PARTIAL_CELLS_MODE0 = 512 * 7;
+  localparam int unsigned PARTIAL_CELLS_MODE1 = 256 * 15;
+  localparam int unsigned PARTIAL_CELLS_MODE2 = 64 * 3;
+
   localparam mode_table_t DEFAULT_MODE_TABLE = '{
       2: '{
           policy: POLICY_MDQF,
@@ -147,7 +153,8 @@ package pbm_pkg;
           block_shift: 3'd2,
           page_blocks: 8'd128,
           delay_entries: dl_slot_t'(DELAY_MODE2),
-          head_target: slot_count_t'(HEAD_TARGET_MODE2)
+          head_target: slot_count_t'(HEAD_TARGET_MODE2),
+          partial_cells: slot_count_t'(PARTIAL_CELLS_MODE2)
       },
       1: '{
           policy: POLICY_ECQF,
@@ -156,7 +163,8 @@ package pbm_pkg;
           block_shift: 3'd4,
           page_blocks: 8'd32,
           delay_entries: dl_slot_t'(DELAY_MODE1),
-          head_target: '0
+          head_target: '0,
+          partial_cells: slot_count_t'(PARTIAL_CELLS_MODE1)
       },
       0: '{
           policy: POLICY_ECQF,
@@ -165,7 +173,8 @@ package pbm_pkg;
           block_shift: 3'd3,
           page_blocks: 8'd64,
           delay_entries: dl_slot_t'(DELAY_MODE0),
-          head_target: '0
+          head_target: '0,
+          partial_cells: slot_count_t'(PARTIAL_CELLS_MODE0)
       }
   };
 

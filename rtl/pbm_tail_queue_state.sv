@@ -18,7 +18,7 @@ module pbm_tail_queue_state
     input logic         [2:0] block_shift_i,
     input logic               grantless_i,
     input logic               writeback_active_i,
-    input logic               above_high_i,
+    input logic               above_hold_i,
     input flush_state_t       flush_i,
 
     input logic [MAX_QUEUES-1:0] uncovered_i,
@@ -194,7 +194,10 @@ module pbm_tail_queue_state
 
     // Ready bits
     // A queue with nothing in DRAM and uncovered requests is about to move
-    // head-ward, so it is written back only above the high watermark.
+    // head-ward, so it is held back until the tail passes both the high
+    // watermark and Q(b-1). The tail bound already allows that many cells,
+    // and a block written earlier turns the next grant into a claim that
+    // reads it from the tail again.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         writeback_ready_q[q] <= 1'b0;
@@ -205,7 +208,7 @@ module pbm_tail_queue_state
       end else begin
         writeback_ready_q[q] <= writeback_active_i && !flush_hit
             && (unwritten_q & full_mask) != '0 && !credit_positive
-            && !(dram_empty && uncovered_i[q] && !above_high_i);
+            && !(dram_empty && uncovered_i[q] && !above_hold_i);
         transfer_ready_q[q] <= !flush_hit && unwritten_q != '0
             && (credit_positive || (grantless_i && dram_empty && head_short_i[q] && !busy_q));
       end

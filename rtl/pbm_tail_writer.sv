@@ -85,6 +85,7 @@ module pbm_tail_writer
   logic grantless;
   logic lazy_active_q;
   logic above_high_q;
+  logic above_hold_q;
 
   // Per-queue state
   logic [MAX_QUEUES-1:0] writeback_ready;
@@ -239,9 +240,12 @@ module pbm_tail_writer
     if (!rst_ni) begin
       lazy_active_q <= 1'b0;
       above_high_q  <= 1'b0;
+      above_hold_q  <= 1'b0;
     end else begin
       lazy_active_q <= tail_occupancy_i >= cfg_i.lazy_threshold;
-      above_high_q  <= tail_occupancy_i > cfg_i.high_watermark;
+      above_high_q <= tail_occupancy_i > cfg_i.high_watermark;
+      above_hold_q  <= tail_occupancy_i > cfg_i.high_watermark
+          && tail_occupancy_i > cfg_i.mode_cfg.partial_cells;
     end
   end
 
@@ -257,7 +261,7 @@ module pbm_tail_writer
       .block_shift_i             (cfg_i.mode_cfg.block_shift),
       .grantless_i               (grantless),
       .writeback_active_i        (lazy_active_q),
-      .above_high_i              (above_high_q),
+      .above_hold_i              (above_hold_q),
       .flush_i                   (flush_i),
       .uncovered_i               (uncovered_i),
       .head_short_i              (head_short_i),

@@ -836,6 +836,32 @@ def fill_cycles(mode, blocks_per_queue=4):
     return int(blocks_per_queue * mode.block * mode.queues / 0.977)
 
 
+class TailReads:
+    """Counts the tail reads of retained copies, which only claims make."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.slot_reads = 0
+
+    async def run(self):
+        top = self.dut.u_pbm_top
+        valid = top.tail_read_valid
+        request = top.tail_read
+        mode_bit = len(request) - 1
+        while True:
+            await RisingEdge(self.dut.clk)
+            if int(valid.value) and (int(request.value) >> mode_bit) & 1:
+                self.slot_reads += 1
+
+    def summary(self, env):
+        """Claimed and re-read shares of the cells stored so far."""
+        cells = max(env.model.counts["cells_stored"], 1)
+        claimed = env.shim.claimed_blocks()
+        return (f"blocks written {env.shim.counts['write_bursts']}, claimed {claimed}: "
+                f"{claimed * env.model.mode.block / cells:.2%} of {cells} cells; tail re-reads "
+                f"{self.slot_reads} ({self.slot_reads / cells:.2%} of cells)")
+
+
 async def run_case(dut, seed, mode, pattern, run_cycles, fill=None, shim=None, tready=None,
                    fixed_delay=True, counters=True, setup=None, skip=(), before_end=None):
     """Reset, choose the mode, fill, run both directions, drain and check."""

@@ -10,6 +10,10 @@ from pbm_traffic import Directed, Subset
 QUEUE = 5
 BLOCK = MODES[0].block
 PAGES = 8
+# A queue with uncovered requests and nothing in DRAM is held back from
+# writeback below Q(b-1), so the requests that claim its block come after
+# the writeback pick
+REQUEST_AFTER_PICK = 8
 
 
 async def start(dut, name, shim=None, lazy=0):
@@ -115,7 +119,7 @@ async def claimed_transfer_bresp_offsets(dut):
     for episode in range(len(latencies)):
         base = begin + 200 * episode
         traffic.add_cells(base, QUEUE, BLOCK)
-        traffic.add_requests(base + 3, QUEUE, BLOCK)
+        traffic.add_requests(base + BLOCK + REQUEST_AFTER_PICK, QUEUE, BLOCK)
     await wait_until(env, begin + 200 * len(latencies) + 200)
     written, read, claimed = reads_and_claims(env, QUEUE)
     env.log.info(f"[{env.seed}] {written} blocks written, {read} read, {claimed} claimed")

@@ -1,17 +1,17 @@
 """Tail writer cases at the top level: claimed blocks and write time-outs."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from pbm_env import (REG_FLUSH, REG_HIGH_WATERMARK, REG_LAZY_THRESHOLD, REG_TAIL_OCCUPANCY,
-                     PbmEnv, TestFailure, run_case, seed_name)
+                     PbmEnv, TailReads, TestFailure, run_case, seed_name)
 from pbm_memory import ShimConfig
 from pbm_model import MODES
 from pbm_traffic import FlushWindow, Pattern, Phases
 
 # Parked partial blocks: 7 cells in each of queues 64 to 511 hold the tail
-# at 3,136 cells, above HIGH_WATERMARK (3,072 at reset), where every queue
-# with a full block is written, requested or not.
+# at 3,136 cells, above HIGH_WATERMARK (3,072 at reset) and 448 cells below
+# Q(b-1), past which every queue with a full block is written, requested or
+# not.
 PARKED_FIRST = 64
 PARKED_CELLS = 7
 CHASE_FILL = 3_400
@@ -58,24 +58,6 @@ class Chase(Pattern):
         return ready[int(self.rng.random() * len(ready))]
 
 
-class TailReads:
-    """Counts the tail reads of retained copies, which only claims make."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.slot_reads = 0
-
-    async def run(self):
-        top = self.dut.u_pbm_top
-        valid = top.tail_read_valid
-        request = top.tail_read
-        mode_bit = len(request) - 1
-        while True:
-            await RisingEdge(self.dut.clk)
-            if int(valid.value) and (int(request.value) >> mode_bit) & 1:
-                self.slot_reads += 1
-
-
 async def claimed_blocks_at_full_load(dut, name, latency, default_seed, lag=DEEP_LAG):
     reads = TailReads(dut)
     runs = []
@@ -86,14 +68,8 @@ async def claimed_blocks_at_full_load(dut, name, latency, default_seed, lag=DEEP
 
     def report():
         env = runs[0]
-        block = MODES[0].block
-        cells = env.model.counts["cells_stored"]
-        claimed = env.shim.claimed_blocks()
-        env.log.info(f"[{env.seed}] blocks written {env.shim.counts['write_bursts']}, claimed "
-                     f"{claimed}: {claimed * block / max(cells, 1):.2%} of {cells} cells; "
-                     f"tail re-reads {reads.slot_reads} "
-                     f"({reads.slot_reads / max(cells, 1):.2%} of cells)")
-        return env, claimed
+        env.log.info(f"[{env.seed}] {reads.summary(env)}")
+        return env, env.shim.claimed_blocks()
 
     # Report the claims also when the run fails
     try:

@@ -2,14 +2,26 @@
 
 import cocotb
 
-from pbm_env import run_case, seed_name
+from pbm_env import TailReads, run_case, seed_name
 from pbm_traffic import FillDrain, HotSpot, Uniform
 
 RUN_CYCLES = 100_000
 
 
 async def full_rate(dut, name, mode, pattern, default_seed):
-    await run_case(dut, seed_name(name, default_seed), mode, pattern, RUN_CYCLES)
+    reads = TailReads(dut)
+    runs = []
+
+    async def setup(env):
+        runs.append(env)
+        cocotb.start_soon(reads.run())
+
+    # Log the claims also when the run fails
+    try:
+        await run_case(dut, seed_name(name, default_seed), mode, pattern, RUN_CYCLES, setup=setup)
+    finally:
+        if runs:
+            runs[0].log.info(f"[{runs[0].seed}] {reads.summary(runs[0])}")
 
 
 @cocotb.test()

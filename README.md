@@ -261,18 +261,21 @@ grant repays them, so the argument does not cover them (see Known issues).
 
 ### Tail bound
 
-Above `HIGH_WATERMARK` (3,072 at reset) every queue with at least b unwritten
-cells and no credit is ready for writeback. Below it, a queue with nothing in
-DRAM and uncovered requests is held back. In the lookahead modes a
+A queue with at least b unwritten cells and no credit is ready for
+writeback. A queue with nothing in DRAM and uncovered requests is held back
+until the tail holds more cells than both `HIGH_WATERMARK` (3,072 at reset)
+and Q(b-1), which is 3,584 in mode 0, 3,840 in mode 1 and 192 in mode 2.
+Its next grant would otherwise claim the block just written and read it from
+the tail a second time. In the lookahead modes a
 writeback pick also waits while a transfer or claim read is outstanding,
 except that above
 `HIGH_WATERMARK` one block may still be queued. The port then pops cells for
 transfers, which free their slots at once, so the wait adds no term. Below
 `HIGH_WATERMARK` those modes also let releases of retained copies wait for cycles that
 transfers leave, so the copies stay longer only while the tail is below the
-watermark. The tail grows only while the writer has no full block to write
-or cannot write it. With no full block waiting, every queue holds at most
-b - 1 unwritten cells, so the unwritten cells number at most the larger of
+watermark. Above the hold level the tail grows only while the writer has
+no full block to write or cannot write it. With no full block waiting,
+every queue holds at most b - 1 unwritten cells, so the unwritten cells number at most the larger of
 Q(b-1) and `HIGH_WATERMARK`. The other terms come from the RTL pipeline
 depths and the memory controller contract.
 
@@ -491,16 +494,23 @@ the `known failures` line without failing.
   command is taken until the dropped burst's beats have been synthesized.
 - Claims of blocks whose writeback has started re-read the retained tail
   copies, and the tail read port has room for about 2.3% of cells re-read at
-  97.7% load. When partial blocks hold the tail above `HIGH_WATERMARK` and
-  every active queue is requested as soon as its cells arrive, 15.7% of
-  cells are claimed and 6.9% re-read, the tail overflows (655 cells
-  dropped) and 44 head misses follow (`top_tail_claims_every_queue_chased`,
-  seed `dogwood`). With the deep queues requested 256 cells behind their
-  arrivals, 16% to 17% of cells are claimed but most claims share the
-  writeback's pops, 0.12% to 0.20% are re-read, and `TAIL_HIGH_WATER` stays
-  at 3,287 to 3,302 (`top_dr3_bresp_*_during_claimed_transfer`). No bound on
-  the re-read share of the use case 1 patterns has been derived, and the
-  design has no path that sends a claimed block without a second tail read.
+  97.7% load. Holding back queues with nothing in DRAM and uncovered
+  requests up to Q(b-1) (see Tail bound) leaves few claims in the use case 1
+  runs (at most 0.41% of cells claimed and 0.27% re-read) and in
+  `top_dr3_bresp_*_during_claimed_transfer` (0.10% to 0.20% claimed, 0.10%
+  to 0.17% re-read, `TAIL_HIGH_WATER` 3,247 to 3,293), all measured with
+  `make test`. When partial blocks hold the tail 448 cells below Q(b-1) and
+  every active queue is requested as soon as its cells arrive, queues whose
+  blocks were written while none of their requests was uncovered are
+  claimed after the write has popped their cells, and once the tail passes
+  Q(b-1) every full block is written and most are claimed. 9.7% of cells
+  are claimed and 5.1% re-read, more than the port has room for, the tail
+  overflows (259 cells dropped) and 53 head misses follow
+  (`top_tail_claims_every_queue_chased`, seed `dogwood`). Holding back every
+  queue with uncovered requests and no acknowledged block as well dropped
+  466 cells in the same run and was not kept. No bound on the re-read share
+  has been derived, and a claim that arrives after the write's pops have
+  begun still reads the block from the tail a second time.
 - `make synth` has not finished for the full design, nor for
   `pbm_lookahead`, `pbm_replenish`, `pbm_ingress`, `pbm_tail_writer` or
   `pbm_head_egress` on their own, so the setup slack, cell count and area
