@@ -816,10 +816,9 @@ broken its contract. The assertion ``latency_cover_a`` (no cell over L) is
 compiled only with ``PBM_CHECK_LATENCY_COVER`` defined, because runs that
 the specification allows exceed L (see the README, Known issues).
 
-The table gives the figures of ``make test`` in advance cycles, measured
-before writeback picks were held back while a transfer read is outstanding.
-The README gives the figures since. In every run a grant follows its
-decision by at most 6 advance cycles.
+The table gives the figures of the use case 1 runs of ``make test`` in
+advance cycles. In every run a grant follows its decision by at most 6
+advance cycles. The README gives the largest figure of every other run.
 
 .. list-table::
    :header-rows: 1
@@ -831,52 +830,47 @@ decision by at most 6 advance cycles.
      - Committed after the grant
      - Longest steps
    * - ``top_uc1_mode0_uniform``
-     - 135
-     - at most 76
-     - 62
-     - grant to reservation 62, read command to landing 99
+     - 129
+     - 64
+     - 57
+     - grant to reservation 51, read command to landing 113
    * - ``top_uc1_mode0_hot_spot``
+     - 138
+     - 63
+     - 55
+     - grant to reservation 51, read command to landing 122
+   * - ``top_uc1_mode0_fill_drain``
+     - 137
+     - 137
      - 142
-     - at most 81
-     - 73
-     - grant to reservation 68, read command to landing 104
+     - grant to transfer 131, grant to reservation 69, read command to
+       landing 90
+   * - ``top_uc1_mode1_uniform``
+     - 146
+     - 108
+     - 93
+     - grant to transfer 102, grant to reservation 87, read command to
+       landing 128
    * - ``top_uc1_mode1_hot_spot``
-     - 172
-     - at most 133
-     - 111
-     - grant to reservation 110, read command to landing 124
+     - 167
+     - 108
+     - 98
+     - grant to transfer 102, grant to reservation 92, read command to
+       landing 122
    * - ``top_uc1_mode1_fill_drain``
-     - 201
-     - 320 (30 over L)
-     - 308 (32 over L)
-     - grant to transfer 314, grant to reservation 125, read command to
-       landing 130
-   * - ``top_dr2_read_transfer_phases_mode0``
-     - 233 (388 over L)
-     - 1,555 (505 over L)
-     - 994 (159 over L)
-     - grant to transfer 1,549, grant to reservation 99, read command to
-       landing 131
-   * - ``top_reset_mid_traffic_mode0``
-     - 192
-     - 3,999 (3,225 over L)
-     - 3,871 (568 over L)
-     - grant to transfer 3,993, grant to reservation 82, read command to
-       landing 131
-   * - ``top_flush_with_reads_in_flight``
-     - 143
-     - 60
-     - 58
-     - grant to reservation 48, read command to landing 127
+     - 166
+     - 125
+     - 138
+     - grant to transfer 119, grant to reservation 96, read command to
+       landing 127
 
 In every run the read command follows its reservation by one advance cycle,
-and the read command to landing step holds the memory's 128 cycles. The
-grant to reservation step is the one to compare with the 55 cycles that the
-path table allows for routing, page lookup and the head-append wait. It
-takes up to 125 in use case 1, and the block cells still fit in L because
-the other waits were shorter than their budgets. The excess over L is in
-the step from a credit grant to the transfer of its cells, in the tail
-writer.
+and the read command to landing step holds up to the memory's 128 cycles.
+The grant to reservation step is the one to compare with the 55 cycles that
+the path table allows for routing, page lookup and the head-append wait. It
+takes up to 96 in use case 1, and the block cells still fit in L because the
+other waits were shorter than their budgets. The runs that exceed L lose the
+time in the step from a credit grant to the head append of its cells.
 
 **Low-latency path.** In mode 2 the path from a grant to TVALID is longer
 than the request-to-cell delay of 136 cycles (D = 132 plus the 4-cycle egress

@@ -113,9 +113,10 @@ reordering random within the contract).
 | Head misses, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
 | Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
-| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision | 122 to 142 in the three mode 0 runs and 146 to 167 in the three mode 1 runs (other runs exceed L, see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
-| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,767 and 4,028 | `make test` (`top_uc1_*`) |
+| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision | 129 to 142 in the three mode 0 runs and 146 to 167 in the three mode 1 runs (other runs exceed L, see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
+| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,763 and 4,028 | `make test` (`top_uc1_*`) |
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
+| Claimed and re-read cells, use case 1, modes 0 and 1 | re-reads within the tail read port's spare 2.3% | at most 0.41% of cells claimed and 0.27% re-read (the fill-then-drain runs), none in the uniform and hot-spot runs | `make test` (`top_uc1_*`, the `claimed` lines) |
 | Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all three runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
 | Request-to-cell delay, use case 1, mode 2 | 136 cycles for every cell | every cell at 136 | `make test` (`top_uc1_mode2_*`) |
 | `HEAD_HIGH_WATER`, mode 2 | at most 2,888 (derived below) | 1,151 in use case 1, 2,780 in use case 2, 2,808 under output backpressure | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`) |
