@@ -255,7 +255,7 @@ module pbm_replenish
 
       assign deficit_key = {~deficit_q[index][DEFICIT_BITS-1], deficit_q[index][DEFICIT_BITS-2:0]};
       assign whole_block = available_q[index] >= block_available;
-      assign requested = !deficit_q[index][DEFICIT_BITS-1] && (deficit_q[index] != '0);
+      assign requested = uncovered_o[index];
       assign deficit_valid = !available_q[index][AVAILABLE_BITS-1] &&
           (available_q[index] != '0) && (deficit_q[index] > deficit_floor) &&
           (whole_block || requested) && !flushing[index];
