@@ -566,7 +566,10 @@ blocks pending, so it does not go to the free list at once. It waits in a
 128-entry release queue, tagged with the number of ``CONSUME`` requests
 accepted up to and including the one that released it. It moves to the
 prefetch, or to the list in a cycle with the link RAM write port free, once
-``read_retired`` has reached the tag (compared as a 16-bit difference).
+``read_retired`` has reached the tag (compared as a 16-bit difference). The
+compare is registered, so the page moves one cycle after ``read_retired``
+reaches its tag, and no earlier than the second cycle after it became the
+head of the queue.
 Requests wait while the queue has no room for the release of the request in
 the update stage, and while 2^15 counted reads are outstanding.
 ``FREE_PAGES`` counts pages on the free list only, and pages in the queue

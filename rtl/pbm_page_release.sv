@@ -51,6 +51,8 @@ module pbm_page_release
   logic release_ready;
   release_entry_t release_head;
   read_seq_t release_wait;
+  logic head_stable_q;
+  logic head_reached_q;
   read_seq_t release_step;
 
   // Count read consumes
@@ -109,16 +111,34 @@ module pbm_page_release
   );
 
   assign head_page_o = release_head.page;
-  assign head_reached_o = !release_wait[READ_SEQ_BITS-1];
+
+  // Register the release compare
+  // read_retired_i arrives late in the cycle and the head tag comes through
+  // the read mux of the queue, so the compare is registered. A head pushed or
+  // uncovered by a pop in the last cycle has no registered compare yet and
+  // waits a cycle. The done count only grows, so a compare one cycle old
+  // never lets a page go before its reads.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_stable_q  <= 1'b0;
+      head_reached_q <= 1'b0;
+    end else begin
+      head_stable_q  <= head_valid_o && !pop_i && !clear_i;
+      head_reached_q <= !release_wait[READ_SEQ_BITS-1];
+    end
+  end
+
+  assign head_reached_o = head_stable_q && head_reached_q;
 
   // Assertions
-  assign release_step = push_tag_i - release_head.tag;
+  assign release_step   = push_tag_i - release_head.tag;
 
   `PBM_ASSERT_NEVER(release_overflow_a, push_i && !clear_i && !release_ready)
   `PBM_ASSERT_NEVER(release_tags_ordered_a,
                     push_i && head_valid_o && !clear_i && release_step[READ_SEQ_BITS-1])
   `PBM_ASSERT(reads_window_a, 32'(reads_open) <= 32'(READ_WINDOW))
   `PBM_ASSERT_NEVER(recycle_early_a, pop_i && !head_reached_o)
+  `PBM_ASSERT_NEVER(release_early_a, pop_i && release_wait[READ_SEQ_BITS-1])
   `PBM_ASSERT_KNOWN(read_retired_known_a, read_retired_i)
 
 endmodule
