@@ -271,4 +271,8 @@ module pbm_page_alloc
   assign unused_cfg  = cfg_i;
   assign unused_idle = unit_idle_i;
 
+  // Assertions
+  `PBM_ASSERT_NEVER(recycle_unreached_a, recycle && !(release_valid && release_reached))
+  `PBM_ASSERT_KNOWN(idle_known_a, idle_o)
+
 endmodule

@@ -34,6 +34,8 @@ module pbm_page_links
   logic       link_write;
   page_t      link_write_page;
   page_link_t link_write_data;
+  logic       lookup_hit;
+  logic       refill_hit;
   logic       link_hit_q;
   page_link_t link_hit_word_q;
 
@@ -83,13 +85,32 @@ module pbm_page_links
 
   // Forward a write that a read of the same page missed
   // A link word read in the cycle it was written returns the old word, so the
-  // written word is taken from flops instead.
+  // written word is taken from flops instead. The read and write addresses
+  // fan out to every macro, so the pages are compared ahead of both selects.
+  always_comb begin
+    lookup_hit = 1'b0;
+    refill_hit = 1'b0;
+    if (update_write_i) begin
+      lookup_hit = lookup_page_i == update_page_i;
+      refill_hit = free_head_i == update_page_i;
+    end else if (init_valid_i) begin
+      lookup_hit = lookup_page_i == init_page_i;
+      refill_hit = free_head_i == init_page_i;
+    end else if (splice_write_i && splice_live_i) begin
+      lookup_hit = lookup_page_i == splice_tail_page_i;
+      refill_hit = free_head_i == splice_tail_page_i;
+    end else if (recycle_i) begin
+      lookup_hit = lookup_page_i == recycle_page_i;
+      refill_hit = free_head_i == recycle_page_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_hit_q      <= 1'b0;
       link_hit_word_q <= '0;
     end else begin
-      link_hit_q <= link_read && link_write && (link_read_page == link_write_page);
+      link_hit_q <= lookup_read_i ? lookup_hit : (refill_i && refill_hit);
       if (link_write) begin
         link_hit_word_q <= link_write_data;
       end

@@ -143,7 +143,7 @@ cells before buffering, and the register-file macros are listed apart.
 |---|---|---|---|---|---|
 | `pbm_mem_port` | +820.6 ps | 31,272 | 4,654 | 3 (826) | `cfg_i` to the read retirement flops, 19 levels |
 | `pbm_regs` | +524.0 ps | 5,297 | 793 | none | `pwrite_i` to `flush_queue_o`, 9 levels |
-| `pbm_page_alloc` | +23.4 ps | 43,762 | 5,344 | 260 (71,549) | `clear_i` through the recycle decision and the link RAM write address to `link_hit_q`, 18 levels |
+| `pbm_page_alloc` | +84.4 ps | 43,816 | 5,355 | 260 (71,549) | `clear_i` through the recycle decision to the link RAM write address pins, 16 levels |
 | `pbm_ram_1r1w`, 4,096 x 1,040 | +684.2 ps | 64,147 | 6,075 | 544 (149,702) | `read_addr_i` through a 5-level buffer tree to the 544 macro address pins; the read mux to `read_data_o` has +1,207.9 ps |
 | `pbm_tournament` (513 leaves) | +826.7 ps | 61,386 | 7,221 | none | `leaf_key_i` through the first two comparator levels to the first stage flops, 18 levels |
 | `pbm_find_first` (512 requests) | +1,005.8 ps | 4,944 | 506 | none | `request_i` to the chosen index, 15 levels |
@@ -525,10 +525,10 @@ the `known failures` line without failing.
   finishing. In the full run, ABC has mapped `pbm_head_lists` for over an
   hour. The flow offers only these two ABC scripts, so the arrays must move
   into RAMs or be split into smaller modules for ABC to map them.
-- `pbm_page_alloc` on its own meets the clock by only 23.4 ps
+- `pbm_page_alloc` on its own meets the clock by only 84.4 ps
   (`make synth SYNTH_TOP=pbm_page_alloc`). The worst path starts at
-  `clear_i`, 750 ps after the edge, and passes the recycle decision and the
-  link RAM write address. 965 ps of it is the buffer tree that
-  `repair_design` builds for the 260 macro address pins, which places the
-  read-during-write compare `link_hit_q` at a leaf. The figure has no wire
-  delay, so the margin may not hold after placement.
+  `clear_i`, 750 ps after the edge, passes the recycle decision and the
+  write address select of the link RAM, and ends at the write address pins
+  of its 260 macros. 1,000 ps of it is the buffer tree that `repair_design`
+  builds for those pins. The figure has no wire delay, so the margin may not
+  hold after placement.
