@@ -110,6 +110,32 @@ module pbm_write_tracker
 
   assign record_count = tail_q - head_q;
 
+  // Records owed to the bus after a stop
+  // A stop must not split a burst across the channels, since AXI needs W
+  // beats for every AW and an AW for every W burst. A record whose AW or
+  // W has reached the bus is finished on both, and the records behind it
+  // are dropped. The tail pointer is frozen once stopped, so the distance
+  // to it orders the channel pointers even after the head passes them.
+  pointer_t aw_left;
+  pointer_t wlast_left;
+  pointer_t beat_left;
+  logic aw_shown_q;
+  logic w_shown_q;
+  logic w_open;
+  logic aw_owed;
+  logic w_owed;
+  logic beat_owed;
+  beat_t axi_beat_q;
+
+  assign aw_left = tail_q - aw_q;
+  assign wlast_left = tail_q - wlast_q;
+  assign beat_left = tail_q - beat_q;
+  assign w_open = w_shown_q || (axi_beat_q != '0);
+  assign aw_owed = (wlast_left < aw_left) || ((wlast_q == aw_q) && w_open);
+  assign w_owed = (aw_left < wlast_left) || ((aw_q == wlast_q) && aw_shown_q) || w_open;
+  assign beat_owed = (aw_left < beat_left) || ((aw_q == beat_q) && aw_shown_q) ||
+      ((wlast_q == beat_q) && w_open);
+
   // Command intake
   logic address_push_ready;
   logic address_pop_valid;
@@ -131,13 +157,12 @@ module pbm_write_tracker
   // Address channel
   address_entry_t address_head;
   fifo_count_t address_count;
-  logic aw_shown_q;
   logic aw_enable;
   logic aw_fire;
 
   // Once writes have stopped, an address already on the bus is held until
-  // accepted, as AXI requires, and the rest are dropped.
-  assign aw_enable = !stopped_q || aw_shown_q;
+  // accepted, and one whose W beats have begun is still sent.
+  assign aw_enable = !stopped_q || aw_shown_q || aw_owed;
   assign m_axi_awvalid_o = address_pop_valid && aw_enable;
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
 
@@ -147,7 +172,7 @@ module pbm_write_tracker
   ) u_address_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (stopped_q && !aw_shown_q),
+      .clear_i     (stopped_q && !aw_enable),
       .push_valid_i(cmd_fire),
       .push_ready_o(address_push_ready),
       .push_data_i (address_entry),
@@ -182,7 +207,9 @@ module pbm_write_tracker
   logic beat_final;
   write_beat_t beat_entry;
 
-  assign write_beat_ready_o = !quarantine_i && (beat_q != tail_q) && (stopped_q || beat_push_ready);
+  // Beats of dropped records are taken and discarded
+  assign write_beat_ready_o = !quarantine_i && (beat_q != tail_q) &&
+      (beat_push_ready || (stopped_q && !beat_owed));
   assign beat_fire = write_beat_valid_i && write_beat_ready_o;
   assign beat_final = beat_index_q == last_beat;
   assign beat_entry.last = beat_final;
@@ -205,12 +232,11 @@ module pbm_write_tracker
   // Data channel
   write_beat_t beat_head;
   fifo_count_t beat_count;
-  logic w_shown_q;
   logic w_enable;
   logic w_fire;
   logic wlast_fire;
 
-  assign w_enable = !stopped_q || w_shown_q;
+  assign w_enable = !stopped_q || w_owed;
   assign m_axi_wvalid_o = beat_pop_valid && w_enable;
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
   assign wlast_fire = w_fire && beat_head.last;
@@ -221,8 +247,8 @@ module pbm_write_tracker
   ) u_beat_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (stopped_q && !w_shown_q),
-      .push_valid_i(beat_fire && !stopped_q),
+      .clear_i     (stopped_q && !w_owed),
+      .push_valid_i(beat_fire && (!stopped_q || beat_owed)),
       .push_ready_o(beat_push_ready),
       .push_data_i (beat_entry),
       .pop_valid_o (beat_pop_valid),
@@ -311,8 +337,13 @@ module pbm_write_tracker
   assign timing_o = head_live;
 
   // Answer the remaining records once their beats are in, since after a
-  // time-out no response can be matched to them.
-  assign drain = stopped_q && (head_q != beat_q);
+  // time-out no response can be matched to them. A record still owed to the
+  // bus waits until its burst is complete, so its block is never read
+  // before its data is written.
+  logic head_owed;
+
+  assign head_owed = ((head_q == wlast_q) && w_owed) || ((head_q == aw_q) && aw_enable);
+  assign drain = stopped_q && (head_q != beat_q) && !head_owed;
   assign retire = b_match || expire || drain;
 
   always_comb begin
@@ -454,8 +485,6 @@ module pbm_write_tracker
   assign idle_o = idle_q;
 
   // AXI beat count on W
-  beat_t axi_beat_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       axi_beat_q <= '0;
@@ -490,8 +519,15 @@ module pbm_write_tracker
   `PBM_ASSERT(aw_order_a, !stopped_q |-> (aw_q - head_q) <= record_count)
   `PBM_ASSERT(wlast_order_a, !stopped_q |-> (wlast_q - head_q) <= (beat_q - head_q))
   `PBM_ASSERT(beat_order_a, !stopped_q |-> (beat_q - head_q) <= record_count)
-  `PBM_ASSERT(address_fifo_count_a, !stopped_q |-> pointer_t'(address_count) == (tail_q - aw_q))
-  `PBM_ASSERT(beat_fifo_cleared_a, stopped_q && !w_shown_q |=> beat_count == '0)
+  `PBM_ASSERT(address_fifo_count_a, aw_enable |-> pointer_t'(address_count) == aw_left)
+  `PBM_ASSERT(stopped_aw_order_a, stopped_q |-> aw_left <= RECORD_LIMIT)
+  `PBM_ASSERT(stopped_wlast_order_a,
+              stopped_q |-> beat_left <= wlast_left && wlast_left <= RECORD_LIMIT)
+  `PBM_ASSERT_NEVER(aw_after_stop_a, stopped_q && m_axi_awvalid_o && !aw_shown_q && !aw_owed)
+  `PBM_ASSERT_NEVER(w_after_stop_a, stopped_q && m_axi_wvalid_o && !w_owed)
+  `PBM_ASSERT(owed_beats_kept_a, stopped_q && beat_owed |-> w_owed)
+  `PBM_ASSERT(address_fifo_cleared_a, stopped_q && !aw_enable |=> address_count == '0)
+  `PBM_ASSERT(beat_fifo_cleared_a, stopped_q && !w_owed |=> beat_count == '0)
   `PBM_ASSERT_NEVER(retire_empty_a, retire && !head_live)
   `PBM_ASSERT(head_age_a, head_armed && !stopped_q |-> head_age <= stamp_t'(TIMEOUT_AGE + 1))
   `PBM_ASSERT(stopped_sticky_a, stopped_q |=> stopped_q)

@@ -95,6 +95,8 @@ class WriteTxn:
         self.accept_cycle = None
         self.aw_cycle = None
         self.wlast_cycle = None
+        self.aw_shown = False
+        self.w_shown = False
         self.beats_in_cycle = None
         self.b_cycle = None
         self.b_resp = None
@@ -386,6 +388,7 @@ class Bench:
 
     def finish(self):
         self.landings.check_empty()
+        self.shim.check_pairs()
         for name in EVENT_NAMES:
             if self.seen_events[name] != self.expected_events[name]:
                 self.fail(
@@ -822,7 +825,6 @@ class Shim:
         self.stall = {"aw": 0, "w": 0, "ar": 0}
         self.ready = {"aw": 0, "w": 0, "ar": 0}
         self.write_stop_cycle = None
-        self.previous = {"aw": (0, 0), "w": (0, 0)}
         self.w_handshakes = []
         self.w_before_aw = 0
 
@@ -976,6 +978,7 @@ class Shim:
         if bench.in_reset:
             return
         self.expire_reads()
+        self.check_write_stop(sample)
         if sample["awvalid"] and self.ready["aw"]:
             self.take_aw()
         if sample["wvalid"] and self.ready["w"]:
@@ -993,7 +996,6 @@ class Shim:
             bench.note_activity()
             self.take_r(self.r_current)
             self.r_current = None
-        self.check_write_stop(sample)
 
     def after_cycle(self):
         self.expire_writes()
@@ -1120,15 +1122,28 @@ class Shim:
         bench.log.info("write %d timed out, writes stop", head.serial)
 
     def check_write_stop(self, sample):
+        """After a write time-out, only writes already begun on AW or W may go on."""
         bench = self.bench
-        current = {"aw": (sample["awvalid"], self.ready["aw"]), "w": (sample["wvalid"], self.ready["w"])}
-        if self.write_stop_cycle is not None and bench.cycle > self.write_stop_cycle:
-            for channel in ("aw", "w"):
-                valid, ready = self.previous[channel]
-                held = valid and not ready
-                if current[channel][0] and not held:
-                    bench.fail(f"{channel.upper()} issued after a write time-out")
-        self.previous = current
+        aw_txn = next((item for item in self.write_order if item.aw_cycle is None), None)
+        w_txn = next((item for item in self.write_order if item.wlast_cycle is None), None)
+        stopped = self.write_stop_cycle is not None and bench.cycle > self.write_stop_cycle
+        for channel, valid, txn in (("aw", sample["awvalid"], aw_txn), ("w", sample["wvalid"], w_txn)):
+            if not valid or txn is None:
+                continue
+            if stopped and not (txn.aw_shown or txn.w_shown):
+                bench.fail(f"{channel.upper()} of write {txn.serial} issued after a write time-out")
+        if sample["awvalid"] and aw_txn is not None:
+            aw_txn.aw_shown = True
+        if sample["wvalid"] and w_txn is not None:
+            w_txn.w_shown = True
+
+    def check_pairs(self):
+        """Every write issued on either channel completes on both."""
+        for txn in self.write_order:
+            if (txn.aw_cycle is None) != (txn.wlast_cycle is None):
+                self.bench.fail(f"write {txn.serial}: AW at {txn.aw_cycle}, last W at {txn.wlast_cycle}")
+        if self.w_beat_index:
+            self.bench.fail(f"W burst left after {self.w_beat_index} beats")
 
     # Read side
     def take_ar(self):
@@ -1665,8 +1680,12 @@ async def write_response_timeout(dut):
         bench.fail("the dropped write was not the one timed out")
     answered = [txn for txn in bench.writer.txns if txn.b_cycle is None]
     unsent = [txn for txn in bench.writer.txns if txn.aw_cycle is None]
+    finished = [txn for txn in answered if txn.aw_cycle is not None and txn.aw_cycle > dropped.rsp_due]
     bench.log.info(
-        "%d writes answered by time-out, %d of them never issued on AW", len(answered), len(unsent)
+        "%d writes answered by time-out, %d finished on the bus after it, %d never issued",
+        len(answered),
+        len(finished),
+        len(unsent),
     )
     if not unsent:
         bench.fail("no accepted write was left unissued at the time-out")
