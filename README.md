@@ -466,24 +466,18 @@ the `known failures` line without failing.
   memory contract makes a head miss on demand, so `top_status_head_miss`
   takes one from a memory that drops 32 reads and leaves no read ID free.
   `ERROR_STATUS` bits 4 and 5 are not timed against their events.
-- A write time-out under traffic loses cells. When the memory drops one
+- A write time-out under traffic comes late. When the memory drops one
   write response while writes go on
   (`top_status_write_timeout_under_traffic` in mode 2 and `_mode0` in mode
-  0, seed `juniper`, 16 queues at 50% load, marked as known failures), the
-  design matches the later responses to earlier writes, as every write uses
-  AWID 0, and times out only when the writes pause (cycle 2,724 for a
-  response dropped at cycle 1,300 in mode 2, and 1,756 for one dropped at
-  1,232 in mode 0). No AW follows its time-out, but one AW in mode 2 and two
-  in mode 0 that were already accepted never get their W beats. Their blocks
-  are later read from DRAM although nothing was written there, and their
-  cells leave poisoned (4 in mode 2 and 16 in mode 0) where the
-  specification has buffered cells leave from SRAM. The same runs with seeds
-  `alder` and `birch`, which the suite does not run, left an AW without its
-  W beats only in mode 0 with `birch`, and only that run of the four lost
-  cells. The testbench accepts either status for the cells of every block
-  written after the lost response, and does not check `LATE_RESPONSES` in
-  these runs, because it cannot tell which write the design holds the
-  response to have missed.
+  0, seed `juniper`, 16 queues at 50% load), the design matches the later
+  responses to earlier writes, as every write uses AWID 0, and times out
+  only when the writes pause (cycle 2,724 for a response dropped at cycle
+  1,300 in mode 2, and 1,756 for one dropped at 1,232 in mode 0). After the
+  time-out, every write already begun on AW or W is finished on both
+  channels and no other write is issued. The testbench accepts either
+  status for the cells of every block written after the lost response, and
+  does not check `LATE_RESPONSES` in these runs, because it cannot tell
+  which write the design holds the response to have missed.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
