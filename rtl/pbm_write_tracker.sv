@@ -116,6 +116,8 @@ module pbm_write_tracker
   // W has reached the bus is finished on both, and the records behind it
   // are dropped. The tail pointer is frozen once stopped, so the distance
   // to it orders the channel pointers even after the head passes them.
+  // Every term is qualified by the stop, so the shown flags are read only
+  // once stopped.
   pointer_t aw_left;
   pointer_t wlast_left;
   pointer_t beat_left;
@@ -130,11 +132,12 @@ module pbm_write_tracker
   assign aw_left = tail_q - aw_q;
   assign wlast_left = tail_q - wlast_q;
   assign beat_left = tail_q - beat_q;
-  assign w_open = w_shown_q || (axi_beat_q != '0);
-  assign aw_owed = (wlast_left < aw_left) || ((wlast_q == aw_q) && w_open);
-  assign w_owed = (aw_left < wlast_left) || ((aw_q == wlast_q) && aw_shown_q) || w_open;
-  assign beat_owed = (aw_left < beat_left) || ((aw_q == beat_q) && aw_shown_q) ||
-      ((wlast_q == beat_q) && w_open);
+  assign w_open = stopped_q && (w_shown_q || (axi_beat_q != '0));
+  assign aw_owed = stopped_q && ((wlast_left < aw_left) || ((wlast_q == aw_q) && w_open));
+  assign w_owed = stopped_q && ((aw_left < wlast_left) || ((aw_q == wlast_q) && aw_shown_q) ||
+      w_open);
+  assign beat_owed = stopped_q && ((aw_left < beat_left) || ((aw_q == beat_q) && aw_shown_q) ||
+      ((wlast_q == beat_q) && w_open));
 
   // Command intake
   logic address_push_ready;
