@@ -248,12 +248,37 @@ The DRAM side is an AXI4 subordinate. The block relies on this contract.
      - at most 32 reads and 32 writes
    * - Reordering
      - reads with different IDs may return in any order, beats of one burst
-       in order; every write uses AWID 0
+       in order; write responses with different IDs may return in any order
    * - Address
      - ``DRAM_BASE`` x 2 GiB + page x 64 KB + block x b x 128 bytes, with
        page below ``PAGE_LIMIT``
 
 The block holds ``m_axi_rready_o`` and ``m_axi_bready_o`` high outside reset.
+
+Write responses
+---------------
+
+Every outstanding write has its own AWID, from 0 to 31, and an AWID is not
+used again while its write is outstanding. A write is outstanding from its AW
+handshake until its response has been applied or it has timed out. A B
+transfer is matched to the write that holds its BID, once that write's AW
+and last W beat have both been transferred.
+
+Responses are applied in the order of the writes. A block counts as written,
+and its retained tail copies are freed, once its own response and the
+responses of every earlier write have arrived. Within the contract every
+earlier response is due before the write's own, so this adds no wait beyond
+the write's own deadline.
+
+A write's deadline is 64 cycles after the later of its AW handshake and its
+last W beat. If that handshake is in cycle t and no B with the write's ID is
+transferred in cycles t + 1 to t + 80, the write times out, and the time-out
+shows on the ports in cycle t + 81. The write then counts as failed with
+SLVERR, which poisons its page from its block on unless the block was
+claimed (see Errors and faults). From the time-out on, no new write is taken.
+Every write already taken is still sent on AW and W, and is matched to its
+own response or times out at its own deadline. The cells of a block that is
+never sent leave from the tail SRAM with status ok.
 
 Errors and faults
 -----------------
@@ -274,7 +299,8 @@ Errors and faults
    * - BRESP error on a block already taken by a transfer
      - no effect on data
      - write error counter by type, sticky bit
-   * - R or B with an ID or beat count that is not outstanding
+   * - R with an ID or beat count that is not outstanding, or B with an ID
+       that no outstanding write holds or before that write's last W beat
      - ignored
      - contract violation counter, fatal sticky bit
    * - read burst incomplete 16 cycles after its 128-cycle deadline
@@ -282,9 +308,13 @@ Errors and faults
        with that ID arrives
      - read time-out counter, fatal sticky bit
    * - write response missing 16 cycles after its deadline
-     - the block is treated as failed and no further writes are issued until
-       reset; buffered cells keep leaving from SRAM and acknowledged blocks
+     - the block is treated as failed with SLVERR and no new write is taken
+       until reset (see Write responses); buffered cells keep leaving from
+       SRAM and acknowledged blocks
      - write time-out counter, fatal sticky bit
+   * - B with the ID of a write that has timed out
+     - ignored
+     - late response counter, sticky bit
    * - no page can be allocated
      - writeback waits; cells are dropped as buffer full when the tail fills
      - exhaustion status, drop counter
@@ -396,9 +426,9 @@ because each one decides what a port can show.
    claimed, and only a queue with nothing in DRAM gets credit.
 #. The cells of a claimed block enter the head in one run, at the position
    of the claim.
-#. A block's poison is fixed when its grant is routed. Write responses
-   return in order, so every error at or before the block has arrived by
-   then.
+#. A block's poison is fixed when its grant is routed. Write responses are
+   applied in the order of the writes, so every error at or before the block
+   has arrived by then.
 #. The write response of a claimed block frees nothing and records no
    poison, even when it reports an error.
 #. A page leaves its chain when its last block is consumed or the chain
@@ -601,7 +631,8 @@ reset the block.
      - a write response returns BRESP SLVERR or DECERR
    * - 3
      - contract violation (fatal)
-     - an R or B arrives with an ID or beat count that is not outstanding
+     - an R arrives with an ID or beat count that is not outstanding, or a B
+       with an ID that no outstanding write holds (see Write responses)
    * - 4
      - read time-out (fatal)
      - a read burst is incomplete 16 cycles after its deadline
@@ -610,8 +641,8 @@ reset the block.
      - a write response is missing 16 cycles after its deadline
    * - 6
      - late response
-     - a response arrives in the 129 cycles after reset, or for a read or
-       write that has passed its deadline
+     - a response arrives in the 129 cycles after reset, for a read that
+       has passed its deadline, or with the ID of a write that has timed out
    * - 7
      - pages exhausted
      - no DRAM page can be allocated
@@ -717,7 +748,7 @@ of them saturates. Only a reset clears them, and a mode change does not.
      - write responses with BRESP DECERR
    * - 0x140
      - ``CONTRACT_VIOLATIONS``
-     - R or B transfers with an ID or beat count that is not outstanding
+     - R or B transfers that break the contract (``ERROR_STATUS`` bit 3)
    * - 0x144
      - ``LATE_RESPONSES``
      - late responses (``ERROR_STATUS`` bit 6)
