@@ -36,6 +36,26 @@ REFILL_QUEUES = 64
 # Extra offsets after the estimated grant, since the path above is a budget and not measured
 SPREAD = 8
 
+# Queue requested while empty in the placeholder case, per mode; mode 2 has only 64 queues
+PLACEHOLDER_EMPTY_QUEUE = (200, 200, 60)
+
+
+def mode_tests(*runs):
+    """Register a cocotb test for each run of the decorated body(dut, name, mode).
+    A run is (test name, seed name, mode, docstring)."""
+    def register(body):
+        for test_name, seed, mode, doc in runs:
+            globals()[test_name] = cocotb.test(name=test_name)(bind_run(body, seed, mode, doc))
+        return body
+    return register
+
+
+def bind_run(body, seed, mode, doc):
+    async def run(dut):
+        await body(dut, seed, mode)
+    run.__doc__ = doc
+    return run
+
 
 def subset_traffic(env, members=BACKGROUND, rate_in=BACKGROUND_LOAD, rate_out=BACKGROUND_LOAD,
                    reserved=()):
@@ -74,6 +94,12 @@ def reads_of(env, queue, after):
 
 # Flush under traffic
 
+@mode_tests(
+    ("flush_hot_queue_mode1", "flush-hot-queue-mode1", 1,
+     "Flush a hot queue with reads and requests pending under traffic, mode 1."),
+    ("flush_hot_queue_mode2", "flush-hot-queue-mode2", 2,
+     "Flush a hot queue with reads and requests pending under traffic, mode 2."),
+)
 async def flush_hot_queue(dut, name, mode):
     """Flush a hot queue at 60% load with its blocks in DRAM and its requests in the delay line."""
     env = await start(dut, name, "maple", mode=mode)
@@ -114,36 +140,14 @@ async def flush_hot_queue(dut, name, mode):
                           "read; the case was not exercised")
 
 
-@cocotb.test()
-async def flush_hot_queue_mode1(dut):
-    """Flush a hot queue with reads and requests pending under traffic, mode 1."""
-    await flush_hot_queue(dut, "flush-hot-queue-mode1", 1)
-
-
-@cocotb.test()
-async def flush_hot_queue_mode2(dut):
-    """Flush a hot queue with reads and requests pending under traffic, mode 2."""
-    await flush_hot_queue(dut, "flush-hot-queue-mode2", 2)
-
-
-@cocotb.test()
-async def flush_during_write_burst(dut):
-    """Flush a queue while one of its blocks is on the W channel, with its requests in flight."""
-    await flush_write_burst(dut, "flush-write-burst", 0)
-
-
-@cocotb.test()
-async def flush_during_write_burst_mode1(dut):
-    """Flush a queue while one of its blocks is on the W channel, with its requests in flight, mode 1."""
-    await flush_write_burst(dut, "flush-write-burst-mode1", 1)
-
-
-@cocotb.test()
-async def flush_during_write_burst_mode2(dut):
-    """Flush a queue while one of its blocks is on the W channel, with its requests in flight, mode 2."""
-    await flush_write_burst(dut, "flush-write-burst-mode2", 2)
-
-
+@mode_tests(
+    ("flush_during_write_burst", "flush-write-burst", 0,
+     "Flush a queue while one of its blocks is on the W channel, with its requests in flight."),
+    ("flush_during_write_burst_mode1", "flush-write-burst-mode1", 1,
+     "Flush a queue while one of its blocks is on the W channel, with its requests in flight, mode 1."),
+    ("flush_during_write_burst_mode2", "flush-write-burst-mode2", 2,
+     "Flush a queue while one of its blocks is on the W channel, with its requests in flight, mode 2."),
+)
 async def flush_write_burst(dut, name, mode):
     env = await start(dut, name, "rowan", mode=mode, lazy=0)
     traffic = subset_traffic(env, BACKGROUND + (FLUSHED_QUEUE, FLUSHED_QUEUE), 0.6, 0.3)
@@ -168,24 +172,14 @@ async def flush_write_burst(dut, name, mode):
         raise TestFailure(f"[{env.seed}] no request of the flushed queue was in the delay line")
 
 
-@cocotb.test()
-async def flush_racing_transfers(dut):
-    """Flush a queue below the lazy threshold, where its cells reach the head by transfers only."""
-    await flush_transfers(dut, "flush-racing-transfers", 0)
-
-
-@cocotb.test()
-async def flush_racing_transfers_mode1(dut):
-    """Flush a queue served by transfers only, mode 1."""
-    await flush_transfers(dut, "flush-racing-transfers-mode1", 1)
-
-
-@cocotb.test()
-async def flush_racing_transfers_mode2(dut):
-    """Flush a queue served by transfers only, mode 2."""
-    await flush_transfers(dut, "flush-racing-transfers-mode2", 2)
-
-
+@mode_tests(
+    ("flush_racing_transfers", "flush-racing-transfers", 0,
+     "Flush a queue below the lazy threshold, where its cells reach the head by transfers only."),
+    ("flush_racing_transfers_mode1", "flush-racing-transfers-mode1", 1,
+     "Flush a queue served by transfers only, mode 1."),
+    ("flush_racing_transfers_mode2", "flush-racing-transfers-mode2", 2,
+     "Flush a queue served by transfers only, mode 2."),
+)
 async def flush_transfers(dut, name, mode):
     env = await start(dut, name, "rowan", mode=mode)
     traffic = subset_traffic(env, BACKGROUND + (FLUSHED_QUEUE,), 0.4, 0.38)
@@ -208,18 +202,12 @@ async def flush_transfers(dut, name, mode):
                           "did not race transfers only")
 
 
-@cocotb.test()
-async def flush_sweep_writeback_pick(dut):
-    """Flush a queue in every cycle from its b-th cell to its AW, one episode per cycle."""
-    await writeback_pick_sweep(dut, "flush-sweep-writeback", 0)
-
-
-@cocotb.test()
-async def flush_sweep_writeback_pick_mode1(dut):
-    """Flush a queue in every cycle from its b-th cell to its AW, mode 1."""
-    await writeback_pick_sweep(dut, "flush-sweep-writeback-mode1", 1)
-
-
+@mode_tests(
+    ("flush_sweep_writeback_pick", "flush-sweep-writeback", 0,
+     "Flush a queue in every cycle from its b-th cell to its AW, one episode per cycle."),
+    ("flush_sweep_writeback_pick_mode1", "flush-sweep-writeback-mode1", 1,
+     "Flush a queue in every cycle from its b-th cell to its AW, mode 1."),
+)
 async def writeback_pick_sweep(dut, name, mode):
     env = await start(dut, name, "rowan", mode=mode, lazy=0)
     traffic = subset_traffic(env, reserved=(FLUSHED_QUEUE,))
@@ -301,18 +289,12 @@ async def calibrate_grant(dut, name, mode):
     return env, traffic, to_ar, to_ar - GRANT_TO_AR, phase
 
 
-@cocotb.test()
-async def flush_sweep_grant_read(dut):
-    """Flush a queue with a block in DRAM in each cycle from 4 before to 12 after its estimated grant."""
-    await grant_read_sweep(dut, "flush-sweep-grant-read", 0)
-
-
-@cocotb.test()
-async def flush_sweep_grant_read_mode1(dut):
-    """Flush a queue with a block in DRAM in each cycle around its estimated grant, mode 1."""
-    await grant_read_sweep(dut, "flush-sweep-grant-read-mode1", 1)
-
-
+@mode_tests(
+    ("flush_sweep_grant_read", "flush-sweep-grant-read", 0,
+     "Flush a queue with a block in DRAM in each cycle from 4 before to 12 after its estimated grant."),
+    ("flush_sweep_grant_read_mode1", "flush-sweep-grant-read-mode1", 1,
+     "Flush a queue with a block in DRAM in each cycle around its estimated grant, mode 1."),
+)
 async def grant_read_sweep(dut, name, mode):
     env, traffic, to_ar, grant, phase = await calibrate_grant(dut, name, mode)
     outcome, _ = await grant_sweep(env, traffic, range(grant - 4, grant + 5 + SPREAD), dram=True,
@@ -325,18 +307,12 @@ async def grant_read_sweep(dut, name, mode):
         raise TestFailure(f"[{env.seed}] the sweep did not cross the grant: {outcome}")
 
 
-@cocotb.test()
-async def flush_sweep_grant_transfer(dut):
-    """Flush a queue served by transfers at each cycle offset around its grant and transfer."""
-    await grant_transfer_sweep(dut, "flush-sweep-grant-transfer", 0)
-
-
-@cocotb.test()
-async def flush_sweep_grant_transfer_mode1(dut):
-    """Flush a queue served by transfers at each cycle offset around its grant and transfer, mode 1."""
-    await grant_transfer_sweep(dut, "flush-sweep-grant-transfer-mode1", 1)
-
-
+@mode_tests(
+    ("flush_sweep_grant_transfer", "flush-sweep-grant-transfer", 0,
+     "Flush a queue served by transfers at each cycle offset around its grant and transfer."),
+    ("flush_sweep_grant_transfer_mode1", "flush-sweep-grant-transfer-mode1", 1,
+     "Flush a queue served by transfers at each cycle offset around its grant and transfer, mode 1."),
+)
 async def grant_transfer_sweep(dut, name, mode):
     env, traffic, to_ar, grant, phase = await calibrate_grant(dut, name, mode)
     await env.write_register(REG_LAZY_THRESHOLD, SLOTS - 1)
@@ -350,18 +326,12 @@ async def grant_transfer_sweep(dut, name, mode):
 
 # Memory errors
 
-@cocotb.test()
-async def write_errors_around_claims(dut):
-    """Write errors on blocks before they are read and after they are claimed, one queue at 30%."""
-    await write_errors_claims(dut, "write-errors-claims", 0)
-
-
-@cocotb.test()
-async def write_errors_around_claims_mode2(dut):
-    """Write errors on blocks before they are read and after they are claimed, mode 2."""
-    await write_errors_claims(dut, "write-errors-claims-mode2", 2)
-
-
+@mode_tests(
+    ("write_errors_around_claims", "write-errors-claims", 0,
+     "Write errors on blocks before they are read and after they are claimed, one queue at 30%."),
+    ("write_errors_around_claims_mode2", "write-errors-claims-mode2", 2,
+     "Write errors on blocks before they are read and after they are claimed, mode 2."),
+)
 async def write_errors_claims(dut, name, mode):
     async def eager(env):
         await env.write_register(REG_LAZY_THRESHOLD, 0)
@@ -390,9 +360,19 @@ def light_uniform(queues, rng):
     return Uniform(queues, rng, rate_in=FAULT_LOAD, rate_out=FAULT_LOAD)
 
 
+async def fault_run(dut, name, mode, config, fill=6_000, enabled=None):
+    """A light uniform run against a faulty memory, with irq_o enabled for the given error bits
+    when they are given."""
+    async def enable_irq(env):
+        await env.write_register(REG_IRQ_ENABLE, enabled)
+
+    return await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=fill,
+                          shim=config, fixed_delay=False,
+                          setup=None if enabled is None else enable_irq)
+
+
 async def contract_fault(dut, name, config, counter, want):
-    env = await run_case(dut, seed_name(name, "rowan"), 0, light_uniform, 10_000, fill=4_000,
-                         shim=config, fixed_delay=False)
+    env = await fault_run(dut, name, 0, config, fill=4_000)
     seen = await env.read_register(COUNTER_ADDRESS[counter])
     env.log.info(f"[{env.seed}] {counter} {seen}; memory {env.shim.summary()}")
     if seen != want:
@@ -427,20 +407,17 @@ async def check_sticky_bits(env, enabled):
                           f"0x{cleared:03x} with irq_o {irq_cleared}")
 
 
-async def fault_run(dut, name, mode, config, enabled):
-    """A light uniform run against a faulty memory, with irq_o enabled for the given error bits."""
-    async def enable_irq(env):
-        await env.write_register(REG_IRQ_ENABLE, enabled)
-
-    return await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=6_000,
-                          shim=config, fixed_delay=False, setup=enable_irq)
-
-
+@mode_tests(
+    ("memory_errors_mode1", "memory-errors-mode1", 1,
+     "Poisoned cells from read, write and missing-beat faults carry the memory's data, mode 1."),
+    ("memory_errors_mode2", "memory-errors-mode2", 2,
+     "Poisoned cells from read, write and missing-beat faults carry the memory's data, mode 2."),
+)
 async def memory_errors(dut, name, mode):
     """Read and write errors, a dropped and a short burst, in one run of the given mode."""
     config = ShimConfig(read_error_beat_rate=0.01, read_error_burst_rate=0.005,
                         write_error_rate=0.02, drop_burst_at=(40,), short_burst_at=(60,))
-    env = await fault_run(dut, name, mode, config, ERROR_READ)
+    env = await fault_run(dut, name, mode, config, enabled=ERROR_READ)
     counts = env.shim.counts
     zero = sum(1 for serial in env.shim.never_arrived if serial in env.shim.poisoned)
     env.log.info(f"[{env.seed}] poisoned outputs {env.scoreboard.poisoned_outputs}, of them "
@@ -453,23 +430,17 @@ async def memory_errors(dut, name, mode):
     await check_sticky_bits(env, ERROR_READ)
 
 
-@cocotb.test()
-async def memory_errors_mode1(dut):
-    """Poisoned cells from read, write and missing-beat faults carry the memory's data, mode 1."""
-    await memory_errors(dut, "memory-errors-mode1", 1)
-
-
-@cocotb.test()
-async def memory_errors_mode2(dut):
-    """Poisoned cells from read, write and missing-beat faults carry the memory's data, mode 2."""
-    await memory_errors(dut, "memory-errors-mode2", 2)
-
-
+@mode_tests(
+    ("contract_faults_mode1", "contract-faults-mode1", 1,
+     "DR-8 contract violations are ignored and counted, mode 1."),
+    ("contract_faults_mode2", "contract-faults-mode2", 2,
+     "DR-8 contract violations are ignored and counted, mode 2."),
+)
 async def contract_faults(dut, name, mode):
     """Unknown R and B IDs, a beat after RLAST and a burst after its time-out, in one run."""
     config = ShimConfig(unknown_id_at=(8_000,), unknown_b_at=(8_500,), long_burst_at=(5,),
                         late_burst_at=(10,))
-    env = await fault_run(dut, name, mode, config, ERROR_CONTRACT)
+    env = await fault_run(dut, name, mode, config, enabled=ERROR_CONTRACT)
     counts = env.shim.counts
     env.log.info(f"[{env.seed}] memory {env.shim.summary()}")
     sent = (counts["unknown_ids"], counts["late_bursts"], counts["late_beats"])
@@ -477,18 +448,6 @@ async def contract_faults(dut, name, mode):
         raise TestFailure(f"[{env.seed}] 3 transfers outside the outstanding set and one late "
                           f"burst of {MODES[mode].block} beats sent, got {sent}")
     await check_sticky_bits(env, ERROR_CONTRACT)
-
-
-@cocotb.test()
-async def contract_faults_mode1(dut):
-    """DR-8 contract violations are ignored and counted, mode 1."""
-    await contract_faults(dut, "contract-faults-mode1", 1)
-
-
-@cocotb.test()
-async def contract_faults_mode2(dut):
-    """DR-8 contract violations are ignored and counted, mode 2."""
-    await contract_faults(dut, "contract-faults-mode2", 2)
 
 
 @cocotb.test()
@@ -588,19 +547,13 @@ async def page_limit_exhaustion_and_recovery(dut):
     await env.check_end()
 
 
-@cocotb.test()
-async def page_exhaustion_buffer_full(dut):
-    """With no page allowed the tail fills, later cells drop as buffer full, the buffered cells
-    leave from SRAM, and writeback resumes once every page is allowed again."""
-    await page_exhaustion(dut, "page-exhaustion-buffer-full", 0)
-
-
-@cocotb.test()
-async def page_exhaustion_buffer_full_mode1(dut):
-    """Page exhaustion with buffer-full drops and recovery, mode 1."""
-    await page_exhaustion(dut, "page-exhaustion-buffer-full-mode1", 1)
-
-
+@mode_tests(
+    ("page_exhaustion_buffer_full", "page-exhaustion-buffer-full", 0,
+     "With no page allowed the tail fills, later cells drop as buffer full, the buffered cells "
+     "leave from SRAM, and writeback resumes once every page is allowed again."),
+    ("page_exhaustion_buffer_full_mode1", "page-exhaustion-buffer-full-mode1", 1,
+     "Page exhaustion with buffer-full drops and recovery, mode 1."),
+)
 async def page_exhaustion(dut, name, mode):
     env = await start(dut, name, "rowan", mode=mode)
     await env.set_page_limit(0)
@@ -653,9 +606,18 @@ async def page_exhaustion(dut, name, mode):
 
 # Placeholders
 
-async def placeholders(dut, name, mode_number, empty_queue):
+@mode_tests(
+    ("placeholders_at_fixed_delay", "placeholders", 1,
+     "Requests to empty, invalid and flushing queues in mode 1 leave as placeholders at the fixed delay."),
+    ("placeholders_at_fixed_delay_mode0", "placeholders-mode0", 0,
+     "Requests to empty and flushing queues in mode 0 leave as placeholders at the fixed delay."),
+    ("placeholders_at_fixed_delay_mode2", "placeholders-mode2", 2,
+     "Requests to empty, invalid and flushing queues in mode 2 leave as placeholders at the fixed delay."),
+)
+async def placeholders(dut, name, mode_number):
     env = await start(dut, name, "rowan", mode=mode_number)
     mode = MODES[mode_number]
+    empty_queue = PLACEHOLDER_EMPTY_QUEUE[mode_number]
     traffic = subset_traffic(env, (3, 4, 5, FLUSHED_QUEUE), 0.5, 0.45)
     begin = env.cycle + 20
 
@@ -689,21 +651,3 @@ async def placeholders(dut, name, mode_number, empty_queue):
         if not counts[kind]:
             env.problem(env.cycle, None, f"some {kind.replace('_', ' ')} requests", "none")
     await env.check_end()
-
-
-@cocotb.test()
-async def placeholders_at_fixed_delay(dut):
-    """Requests to empty, invalid and flushing queues in mode 1 leave as placeholders at the fixed delay."""
-    await placeholders(dut, "placeholders", 1, 200)
-
-
-@cocotb.test()
-async def placeholders_at_fixed_delay_mode0(dut):
-    """Requests to empty and flushing queues in mode 0 leave as placeholders at the fixed delay."""
-    await placeholders(dut, "placeholders-mode0", 0, 200)
-
-
-@cocotb.test()
-async def placeholders_at_fixed_delay_mode2(dut):
-    """Requests to empty, invalid and flushing queues in mode 2 leave as placeholders at the fixed delay."""
-    await placeholders(dut, "placeholders-mode2", 2, 60)
