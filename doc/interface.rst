@@ -240,7 +240,8 @@ The DRAM side is an AXI4 subordinate. The block relies on this contract.
    * - Read latency
      - the last beat of a burst within 128 cycles of ARVALID, while RREADY is high
    * - Write response
-     - BVALID within 64 cycles of the last W beat
+     - BVALID within 64 cycles of the later of the AW handshake and the last
+       W beat
    * - Write acceptance
      - AWREADY and WREADY are each low while their valid is high for at most
        16 consecutive cycles and at most 16 cycles in any 1,024-cycle window
@@ -261,8 +262,13 @@ Write responses
 Every outstanding write has its own AWID, from 0 to 31, and an AWID is not
 used again while its write is outstanding. A write is outstanding from its AW
 handshake until its response has been applied or it has timed out. A B
-transfer is matched to the write that holds its BID, once that write's AW
-and last W beat have both been transferred.
+transfer is matched to the write that holds its BID if it comes after the
+cycle of the later of that write's AW handshake and last W beat, and the
+write has no response yet. A second B for the same write is a contract
+violation and is ignored, so the first response stands. A write to the block
+address of an earlier write that has not yet received its response is held
+until that response arrives, so two writes to one address are never
+outstanding together.
 
 Responses are applied in the order of the writes. A block counts as written,
 and its retained tail copies are freed, once its own response and the
@@ -275,7 +281,9 @@ last W beat. If that handshake is in cycle t and no B with the write's ID is
 transferred in cycles t + 1 to t + 80, the write times out, and the time-out
 shows on the ports in cycle t + 81. The write then counts as failed with
 SLVERR, which poisons its page from its block on unless the block was
-claimed (see Errors and faults). From the time-out on, no new write is taken.
+claimed (see Errors and faults). It is counted by ``WRITE_TIMEOUTS`` and
+``ERROR_STATUS`` bit 5 only, not as a write error. From the time-out on, no
+new write is taken.
 Every write already taken is still sent on AW and W, and is matched to its
 own response or times out at its own deadline. The cells of a block that is
 never sent leave from the tail SRAM with status ok.
@@ -299,8 +307,9 @@ Errors and faults
    * - BRESP error on a block already taken by a transfer
      - no effect on data
      - write error counter by type, sticky bit
-   * - R with an ID or beat count that is not outstanding, or B with an ID
-       that no outstanding write holds or before that write's last W beat
+   * - R with an ID or beat count that is not outstanding, or B that
+       matches no write (see Write responses) and is not the first B for a
+       write that has timed out
      - ignored
      - contract violation counter, fatal sticky bit
    * - read burst incomplete 16 cycles after its 128-cycle deadline
@@ -312,7 +321,7 @@ Errors and faults
        until reset (see Write responses); buffered cells keep leaving from
        SRAM and acknowledged blocks
      - write time-out counter, fatal sticky bit
-   * - B with the ID of a write that has timed out
+   * - the first B with the ID of a write that has timed out
      - ignored
      - late response counter, sticky bit
    * - no page can be allocated
@@ -632,7 +641,7 @@ reset the block.
    * - 3
      - contract violation (fatal)
      - an R arrives with an ID or beat count that is not outstanding, or a B
-       with an ID that no outstanding write holds (see Write responses)
+       matches no write and is not late (see Write responses)
    * - 4
      - read time-out (fatal)
      - a read burst is incomplete 16 cycles after its deadline
@@ -642,7 +651,8 @@ reset the block.
    * - 6
      - late response
      - a response arrives in the 129 cycles after reset, for a read that
-       has passed its deadline, or with the ID of a write that has timed out
+       has passed its deadline, or as the first B with the ID of a write that
+       has timed out
    * - 7
      - pages exhausted
      - no DRAM page can be allocated
