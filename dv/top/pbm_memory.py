@@ -6,7 +6,8 @@ from dataclasses import dataclass
 
 from pbm_model import (ACCEPTANCE_STALL_RUN, ACCEPTANCE_STALL_WINDOW, CELL_BYTES,
                        MAX_READS_OUTSTANDING, MAX_WRITES_OUTSTANDING, PAGE_COUNT,
-                       READ_LATENCY_MAX, RESET_QUIET_CYCLES, WRITE_RESPONSE_MAX, decode_address)
+                       READ_LATENCY_MAX, RESET_QUIET_CYCLES, WRITE_RESPONSE_MAX, WRITE_TIME_LIMIT,
+                       PagePoison, decode_address, write_timed_out)
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -26,8 +27,8 @@ RESERVE_MIN = 64
 LATE_AFTER_TIMEOUT = 8
 TIMEOUT_GRACE = 16
 
-# ID of a B that no write can have, since every write uses AWID 0
-FOREIGN_BID = 7
+# A delayed B arrives this long after its write's last handshake, past the time-out
+LATE_B_DELAY = WRITE_TIME_LIMIT + 9
 
 
 @dataclass
@@ -48,11 +49,40 @@ class ShimConfig:
     late_burst_at: tuple = ()
     drop_b_at: tuple = ()
     respond_after_reset: bool = False
+    write_order: str = "in order"
+    late_b_at: tuple = ()
+    late_b_delay: int = LATE_B_DELAY
 
 
 def queue_of(data):
     """Queue number that the testbench writes into every cell's data."""
     return (data >> 32) & 0x1FF
+
+
+class WriteRecord:
+    """One write burst from its AW to its B, or to its time-out."""
+
+    __slots__ = ("id", "address", "beats", "place", "aw_cycle", "handshake", "index",
+                 "generation", "target", "resp", "timed_out", "free_at", "applied")
+
+    def __init__(self, burst_id, address, beats, place, aw_cycle):
+        self.id = burst_id
+        self.address = address
+        self.beats = beats
+        self.place = place
+        self.aw_cycle = aw_cycle
+        self.handshake = None
+        self.index = None
+        self.generation = 0
+        self.target = None
+        self.resp = RESP_OKAY
+        self.timed_out = False
+        self.free_at = None
+        self.applied = None
+
+    def busy(self, cycle):
+        """True while the write holds its ID in cycle."""
+        return self.free_at is None or self.free_at >= cycle
 
 
 class ReadBurst:
@@ -247,32 +277,6 @@ class ContractChecker:
         return place
 
 
-class PagePoison:
-    """Which DRAM reads must come back poisoned after write errors."""
-
-    def __init__(self):
-        self.generation = {}
-        self.failed = {}
-        self.read_blocks = set()
-
-    def written(self, page, block):
-        if block == 0:
-            self.generation[page] = self.generation.get(page, 0) + 1
-        return self.generation.get(page, 0)
-
-    def write_failed(self, page, generation, block):
-        self.failed.setdefault((page, generation), set()).add(block)
-
-    def read(self, page, block):
-        """Record a block read; return True when the page is poisoned at this block."""
-        generation = self.generation.get(page, 0)
-        self.read_blocks.add((page, generation, block))
-        for failed in self.failed.get((page, generation), ()):
-            if failed <= block and (page, generation, failed) in self.read_blocks:
-                return True
-        return False
-
-
 class DramShim:
     """AXI4 subordinate with the contract's latency, reordering and faults."""
 
@@ -328,9 +332,13 @@ class DramShim:
         self.write_addresses = deque()
         self.write_beats = deque()
         self.write_burst = []
-        self.write_place = {}
-        self.responses = deque()
-        self.writes_outstanding = 0
+        self.responses = []
+        self.write_ids = {}
+        self.timed_out_ids = set()
+        self.block_writes = {}
+        self.applied_until = None
+        self.last_in_order = None
+        self.answered_index = 0
         self.write_count_total = 0
         self.writes_completed = 0
         self.write_latency_step = 0
@@ -354,9 +362,7 @@ class DramShim:
         self.read_events = []
         self.late_bursts = []
         self.extra_beats = deque()
-        self.maybe_poisoned = set()
         self.never_arrived = set()
-        self.lost_b = False
         self.new_counts()
         self.task = cocotb.start_soon(self._run())
 
@@ -365,7 +371,8 @@ class DramShim:
             ("read_bursts", "write_bursts", "read_beats", "read_slverr", "read_decerr",
              "read_error_bursts", "write_slverr", "write_decerr", "dropped_bursts",
              "short_bursts", "unknown_ids", "late_beats", "late_bursts", "late_b",
-             "reordered_bursts", "write_beats", "dropped_b", "long_bursts"), 0)
+             "reordered_bursts", "write_beats", "dropped_b", "long_bursts", "delayed_b",
+             "reordered_b"), 0)
 
     def configure(self, mode, dram_base=None, page_limit=None):
         self.mode = mode
@@ -381,12 +388,7 @@ class DramShim:
         return int(get_sim_time("ps")) // self.period
 
     def is_poisoned(self, cell):
-        """True or False, or None for a cell of a block whose write response never came."""
-        if cell.serial in self.poisoned:
-            return True
-        if cell.serial in self.maybe_poisoned:
-            return None
-        return False
+        return cell.serial in self.poisoned
 
     def poisoned_payloads(self, cell):
         """(data, tag) pairs a poisoned cell may carry: as the memory returned it, or
@@ -394,8 +396,6 @@ class DramShim:
         returned = (cell.data, cell.tag)
         if cell.serial in self.never_arrived:
             return ((0, 0),)
-        if cell.serial in self.maybe_poisoned:
-            return (returned, (0, 0))
         return (returned,)
 
     @property
@@ -417,9 +417,9 @@ class DramShim:
             return max(low, min(high, arrival + setting))
         return self.rng.randint(low, high)
 
-    def write_target(self, last_beat):
-        low = last_beat + PUSH_AHEAD
-        high = last_beat + WRITE_RESPONSE_MAX
+    def write_target(self, handshake):
+        low = handshake + PUSH_AHEAD
+        high = handshake + WRITE_RESPONSE_MAX
         setting = self.config.write_latency
         if setting == "max":
             return high
@@ -429,11 +429,11 @@ class DramShim:
             self.write_latency_step += 1
             return low + self.write_latency_step % (high - low + 1)
         if isinstance(setting, int):
-            return max(low, min(high, last_beat + setting))
+            return max(low, min(high, handshake + setting))
         if isinstance(setting, (list, tuple)):
             # One latency per write in issue order, the last repeated
             index = min(self.writes_completed - 1, len(setting) - 1)
-            return max(low, min(high, last_beat + setting[index]))
+            return max(low, min(high, handshake + setting[index]))
         return self.rng.randint(low, high)
 
     def error_resp(self):
@@ -462,6 +462,7 @@ class DramShim:
         burst.eager_finish = eager_finish
         self.read_sequence += 1
         poisoned_page = False
+        self.check_read_written(now, burst_id, address)
         if place is not None:
             poisoned_page = self.page_poison.read(place[0], place[1])
             if not self.readable.get(address, False):
@@ -530,16 +531,20 @@ class DramShim:
         self.write_count_total += 1
         place = self.checker.check_address(now, "AW", burst_id, address, int(aw.awlen),
                                            int(aw.awsize), int(aw.awburst))
-        if burst_id != 0:
-            self.checker.violation(now, f"AW id {burst_id}: every write must use AWID 0")
+        holder = self.write_ids.get(burst_id)
+        if holder is not None and holder.busy(now):
+            self.checker.violation(now, f"AW id {burst_id} to 0x{address:x} while the write of "
+                                   f"0x{holder.address:x} from cycle {holder.aw_cycle} holds the ID")
         for burst in self.reads.bursts:
             if burst.address == address:
                 self.checker.violation(now, f"AW to 0x{address:x} while read id {burst.id} of that "
                                        "block is still returning beats")
-        self.writes_outstanding += 1
-        if self.writes_outstanding > MAX_WRITES_OUTSTANDING:
+        outstanding = sum(1 for record in self.write_ids.values() if record.busy(now))
+        if outstanding >= MAX_WRITES_OUTSTANDING:
             self.checker.violation(now, f"more than {MAX_WRITES_OUTSTANDING} writes outstanding")
-        self.write_addresses.append((address, int(aw.awlen) + 1, place, now))
+        record = WriteRecord(burst_id, address, int(aw.awlen) + 1, place, now)
+        self.write_ids[burst_id] = record
+        self.write_addresses.append(record)
 
     def on_write_beat(self, now, w):
         data = int(w.wdata)
@@ -554,45 +559,104 @@ class DramShim:
 
     def complete_writes(self, now):
         while self.write_addresses and self.write_beats:
-            address, beats, place, aw_cycle = self.write_addresses.popleft()
+            record = self.write_addresses.popleft()
             last_beat, burst = self.write_beats.popleft()
+            address = record.address
             self.writes_completed += 1
-            if len(burst) != beats:
-                self.checker.violation(last_beat, f"write at 0x{address:x}: {len(burst)} beats, LEN gave {beats}")
+            record.index = self.writes_completed
+            record.handshake = max(record.aw_cycle, last_beat)
+            if len(burst) != record.beats:
+                self.checker.violation(last_beat, f"write at 0x{address:x}: {len(burst)} beats, "
+                                       f"LEN gave {record.beats}")
             for index, (data, user) in enumerate(burst):
                 beat_address = address + index * CELL_BYTES
                 self.memory.write(beat_address, data.to_bytes(CELL_BYTES, "little"))
                 self.user[beat_address] = user
                 if self.serial_of is not None:
                     self.serial_at[beat_address] = self.serial_of(data, user, now, beat_address)
-            generation = 0
+            place = record.place
             if place is not None:
-                generation = self.page_poison.written(place[0], place[1])
-                self.written_blocks.add((place[0], generation, place[1]))
+                record.generation = self.page_poison.written(place[0], place[1])
+                self.written_blocks.add((place[0], record.generation, place[1]))
             self.readable[address] = True
+            self.block_writes[address] = record
             if burst:
-                self.write_events.append((aw_cycle, last_beat, queue_of(burst[0][0]), address))
-            dropped = self.writes_completed in self.config.drop_b_at
-            # Every write uses AWID 0, so once a B is lost the manager cannot tell which
-            # write lost it, and the fate of every later block is left open as well
-            if (dropped or self.lost_b) and self.serial_of is not None:
-                for index in range(beats):
-                    serial = self.serial_at.get(address + index * CELL_BYTES)
-                    if serial is not None:
-                        self.maybe_poisoned.add(serial)
-            if dropped and self.serial_of is not None:
-                self.counts["dropped_b"] += 1
-                self.lost_b = True
-                continue
-            resp = RESP_OKAY
+                self.write_events.append((record.aw_cycle, last_beat, queue_of(burst[0][0]), address))
+            self.schedule_response(now, record)
+
+    def schedule_response(self, now, record):
+        """Choose the B cycle of a completed write, or none, and its fate."""
+        index = record.index
+        handshake = record.handshake
+        if index in self.config.drop_b_at:
+            self.counts["dropped_b"] += 1
+        elif index in self.config.late_b_at:
+            record.target = self.next_free_cycle(max(handshake + self.config.late_b_delay,
+                                                     now + PUSH_AHEAD))
+            self.counts["delayed_b"] += 1
+        else:
             if self.rng.random() < self.config.write_error_rate:
-                resp = self.error_resp()
-            target = max(self.write_target(last_beat), now + PUSH_AHEAD)
-            if self.responses:
-                target = max(target, self.responses[-1][0] + 1)
-            if target > last_beat + WRITE_RESPONSE_MAX:
-                self.checker.violation(now, "write responses queued past the 64-cycle bound")
-            self.responses.append((target, resp, place, generation))
+                record.resp = self.error_resp()
+            record.target = self.response_cycle(now, record)
+        record.timed_out = write_timed_out(handshake, record.target)
+        if record.timed_out:
+            if index not in self.config.drop_b_at:
+                self.counts["dropped_b"] += 1
+            self.timed_out_ids.add(record.id)
+            record.free_at = handshake + WRITE_TIME_LIMIT
+        if (record.resp or record.timed_out) and record.place is not None:
+            self.page_poison.write_failed(record.place[0], record.generation, record.place[1])
+
+        # Responses are applied in write order, so a block is written once every earlier write is settled
+        settled = record.free_at if record.timed_out else record.target
+        if self.applied_until is None or settled > self.applied_until:
+            self.applied_until = settled
+        record.applied = self.applied_until
+        if record.target is not None:
+            self.responses.append(record)
+            self.responses.sort(key=lambda pending: pending.target)
+
+    def response_cycle(self, now, record):
+        """B cycle of a write that the memory answers within the contract."""
+        low = max(record.handshake + PUSH_AHEAD, now + PUSH_AHEAD)
+        high = record.handshake + WRITE_RESPONSE_MAX
+        if self.config.write_order == "reorder":
+            # Each write at its own latency, one B per cycle, so later writes often answer first
+            taken = {pending.target for pending in self.responses}
+            free = [cycle for cycle in range(low, high + 1) if cycle not in taken]
+            target = self.rng.choice(free) if free else self.next_free_cycle(high + 1)
+        else:
+            target = max(self.write_target(record.handshake), low)
+            if self.last_in_order is not None:
+                target = max(target, self.last_in_order + 1)
+            target = self.next_free_cycle(target)
+            self.last_in_order = target
+        if target > high:
+            self.checker.violation(now, "write responses queued past the 64-cycle bound")
+        return target
+
+    def next_free_cycle(self, cycle):
+        """The first cycle from cycle on in which no other B is due."""
+        taken = {pending.target for pending in self.responses}
+        while cycle in taken:
+            cycle += 1
+        return cycle
+
+    def check_read_written(self, now, burst_id, address):
+        """A block is read only after its write and every earlier one are settled."""
+        record = self.block_writes.get(address)
+        if record is not None and record.applied is not None and now <= record.applied:
+            self.checker.violation(now, f"AR id {burst_id} to 0x{address:x} in cycle {now}, before "
+                                   f"the responses up to its write settled in cycle {record.applied}")
+
+    def free_write_id(self, cycle):
+        """An ID that no outstanding or timed-out write holds in cycle, or None."""
+        for burst_id in range(AXI_ID_COUNT - 1, -1, -1):
+            holder = self.write_ids.get(burst_id)
+            if burst_id in self.timed_out_ids or (holder is not None and holder.busy(cycle)):
+                continue
+            return burst_id
+        return None
 
     # Per-cycle response driving
     async def _run(self):
@@ -646,22 +710,15 @@ class DramShim:
         elif self.config.unknown_id_at and self.pending_unknown(sample):
             self.send_unknown(sample)
         b_sent = False
-        if self.responses and self.responses[0][0] <= sample:
+        if self.responses and self.responses[0].target <= sample:
             b_sent = True
-            _, resp, place, generation = self.responses.popleft()
-            self.writes_outstanding -= 1
-            if resp == RESP_SLVERR:
-                self.counts["write_slverr"] += 1
-            elif resp == RESP_DECERR:
-                self.counts["write_decerr"] += 1
-            if resp and place is not None:
-                self.page_poison.write_failed(place[0], generation, place[1])
-            self.b_source.send_nowait(self.BTransaction(bid=0, bresp=resp))
+            self.send_response(self.responses.pop(0), sample)
         due = [c for c in self.config.unknown_b_at if c <= sample]
-        if due and not b_sent:
+        stray = self.free_write_id(sample) if due and not b_sent else None
+        if stray is not None:
             self.config.unknown_b_at = tuple(c for c in self.config.unknown_b_at if c > sample)
             self.counts["unknown_ids"] += 1
-            self.b_source.send_nowait(self.BTransaction(bid=FOREIGN_BID, bresp=RESP_OKAY))
+            self.b_source.send_nowait(self.BTransaction(bid=stray, bresp=RESP_OKAY))
         for burst in self.reads.missed:
             if burst.eager_finish is not None and burst.eager_finish > burst.deadline:
                 self.checker.violation(now, f"read id {burst.id} from cycle {burst.arrival}: "
@@ -671,6 +728,22 @@ class DramShim:
                 self.model_late.append((now, f"read id {burst.id} from cycle {burst.arrival} "
                                         "left after its deadline by the memory model's choice"))
         self.reads.missed.clear()
+
+    def send_response(self, record, sample):
+        """Push the B of one write; a B after the write's time-out goes as OKAY and counts late."""
+        if record.timed_out:
+            self.counts["late_b"] += 1
+            self.b_source.send_nowait(self.BTransaction(bid=record.id, bresp=RESP_OKAY))
+            return
+        record.free_at = record.target
+        if record.resp == RESP_SLVERR:
+            self.counts["write_slverr"] += 1
+        elif record.resp == RESP_DECERR:
+            self.counts["write_decerr"] += 1
+        if record.index < self.answered_index:
+            self.counts["reordered_b"] += 1
+        self.answered_index = max(self.answered_index, record.index)
+        self.b_source.send_nowait(self.BTransaction(bid=record.id, bresp=record.resp))
 
     def pending_unknown(self, sample):
         due = [c for c in self.config.unknown_id_at if c <= sample]
@@ -709,14 +782,19 @@ class DramShim:
         self.b_source.send_nowait(self.BTransaction(bid=0, bresp=RESP_OKAY))
 
     def inject_b(self, foreign):
-        """Push one B that no write waits for: with a foreign ID it breaks the
-        contract, and with ID 0 in the quiet window after reset it is late."""
+        """Push one B that no write waits for: with an ID that no outstanding or
+        timed-out write holds it breaks the contract, and with ID 0 in the quiet
+        window after reset it is late. Return the ID."""
+        burst_id = 0
         if foreign:
+            burst_id = self.free_write_id(self.cycle() + PUSH_AHEAD)
+            if burst_id is None:
+                raise RuntimeError("every write ID is held, so no stray B can be sent")
             self.counts["unknown_ids"] += 1
         else:
             self.counts["late_b"] += 1
-        self.b_source.send_nowait(self.BTransaction(bid=FOREIGN_BID if foreign else 0,
-                                                    bresp=RESP_OKAY))
+        self.b_source.send_nowait(self.BTransaction(bid=burst_id, bresp=RESP_OKAY))
+        return burst_id
 
     def send_beat(self, burst, index):
         address = burst.address + index * CELL_BYTES
@@ -757,18 +835,23 @@ class DramShim:
                     index = burst.sent
                     burst.sent += 1
                     self.send_beat(burst, index)
-            for _ in self.responses:
-                self.b_source.send_nowait(self.BTransaction(bid=0, bresp=RESP_OKAY))
+            for record in self.responses:
+                self.b_source.send_nowait(self.BTransaction(bid=record.id, bresp=RESP_OKAY))
         else:
             self.r_source.clear()
             self.b_source.clear()
         self.reads.clear()
         self.late_bursts = []
-        self.responses.clear()
+        self.responses = []
         self.write_addresses.clear()
         self.write_beats.clear()
         self.write_burst = []
-        self.writes_outstanding = 0
+        self.write_ids = {}
+        self.timed_out_ids = set()
+        self.block_writes = {}
+        self.applied_until = None
+        self.last_in_order = None
+        self.answered_index = 0
         self.new_counts()
 
     def leave_reset(self, now):

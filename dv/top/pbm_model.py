@@ -21,6 +21,8 @@ MAX_READS_OUTSTANDING = 32
 MAX_WRITES_OUTSTANDING = 32
 READ_LATENCY_MAX = 128
 WRITE_RESPONSE_MAX = 64
+# A B with the write's ID in cycles t + 1 to t + 80 after its last handshake is in time
+WRITE_TIME_LIMIT = 80
 ACCEPTANCE_STALL_RUN = 16
 ACCEPTANCE_STALL_WINDOW = 1024
 RESET_QUIET_CYCLES = 129
@@ -265,6 +267,45 @@ def decode_address(address, dram_base, mode):
     if block >= mode.blocks_per_page:
         return None
     return page, block, beat_bytes // CELL_BYTES
+
+
+def write_timed_out(handshake, response):
+    """True when a write whose later handshake was in cycle handshake has no B
+    in time; response is the cycle of its B, or None when none comes."""
+    return response is None or response > handshake + WRITE_TIME_LIMIT
+
+
+class PagePoison:
+    """Which DRAM reads must come back poisoned after failed writes.
+
+    A write fails with an error BRESP or a time-out. A block read back leaves
+    poisoned when it failed itself, or when an earlier block of the same page
+    failed and was read back too. A failed block that was claimed (never read
+    back) poisons nothing.
+    """
+
+    def __init__(self):
+        self.generation = {}
+        self.failed = {}
+        self.read_blocks = set()
+
+    def written(self, page, block):
+        """Record a block written; a write of block 0 starts a new use of the page."""
+        if block == 0:
+            self.generation[page] = self.generation.get(page, 0) + 1
+        return self.generation.get(page, 0)
+
+    def write_failed(self, page, generation, block):
+        self.failed.setdefault((page, generation), set()).add(block)
+
+    def read(self, page, block):
+        """Record a block read; return True when the page is poisoned at this block."""
+        generation = self.generation.get(page, 0)
+        self.read_blocks.add((page, generation, block))
+        for failed in self.failed.get((page, generation), ()):
+            if failed <= block and (page, generation, failed) in self.read_blocks:
+                return True
+        return False
 
 
 def output_user(status, tag):

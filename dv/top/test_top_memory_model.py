@@ -9,7 +9,8 @@ from cocotbext.axi import AxiBus, AxiMaster
 
 from pbm_env import CLOCK_PERIOD_PS
 from pbm_memory import PUSH_AHEAD, DramShim, ShimConfig
-from pbm_model import CELL_BYTES, MODES, READ_LATENCY_MAX, dram_address
+from pbm_model import (CELL_BYTES, MODES, READ_LATENCY_MAX, WRITE_RESPONSE_MAX, WRITE_TIME_LIMIT,
+                       dram_address)
 
 
 async def start(dut, config, seed):
@@ -99,3 +100,101 @@ async def memory_model_flags_contract_breaks(dut):
     assert any("LEN 15" in text for text in texts)
     assert any("is not a block" in text for text in texts)
     assert PUSH_AHEAD == 2
+
+
+class WritePorts:
+    """AW, last W and B handshakes, counted by the edge that ends their cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.addresses = []
+        self.last_beats = []
+        self.responses = []
+        self.cycle = 0
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                self.addresses.append((self.cycle, int(dut.m_axi_awid.value)))
+            if (int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value)
+                    and int(dut.m_axi_wlast.value)):
+                self.last_beats.append(self.cycle)
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.responses.append((self.cycle, int(dut.m_axi_bid.value),
+                                       int(dut.m_axi_bresp.value)))
+
+    def latencies(self):
+        """Cycles from each write's later handshake to the B with its ID, in write order."""
+        result = []
+        for (aw_cycle, burst_id), last_beat in zip(self.addresses, self.last_beats):
+            handshake = max(aw_cycle, last_beat)
+            response = next((cycle for cycle, ident, _ in self.responses
+                             if ident == burst_id and cycle > handshake), None)
+            result.append((burst_id, None if response is None else response - handshake))
+        return result
+
+
+async def write_concurrent(dut, master, rng, mode, count):
+    """Start count block writes, one ID each, a block time apart; return their tasks."""
+    tasks = []
+    for serial in range(count):
+        address = dram_address(0, mode, 8 + serial // 4, serial % 4)
+        words = block_data(rng, serial, mode.block)
+        payload = b"".join(word.to_bytes(CELL_BYTES, "little") for word in words)
+        tasks.append(cocotb.start_soon(master.write(address, payload, awid=serial,
+                                                    wuser=[0] * len(words))))
+        for _ in range(mode.block):
+            await RisingEdge(dut.clk)
+    return tasks
+
+
+@cocotb.test()
+async def memory_model_write_reorder(dut):
+    """With write_order reorder every B carries its own write's ID, within 64 cycles
+    of the write's later handshake, and later writes often answer first."""
+    rng, mode, shim, master = await start(dut, ShimConfig(write_order="reorder"),
+                                          "memory-reorder-elm")
+    ports = WritePorts(dut)
+    tasks = await write_concurrent(dut, master, rng, mode, 24)
+    for task in tasks:
+        result = await task
+        assert result.resp == 0
+    latencies = ports.latencies()
+    order = [ident for _, ident, _ in ports.responses]
+    dut._log.info(f"reorder: B order {order}; latencies {[value for _, value in latencies]}; "
+                  f"{shim.summary()}")
+    assert len(ports.responses) == 24
+    assert all(value is not None and 1 <= value <= WRITE_RESPONSE_MAX for _, value in latencies)
+    assert order != sorted(order), "write responses never came back out of order"
+    assert shim.counts["reordered_b"] > 0
+    assert not shim.violations, shim.violations
+
+
+@cocotb.test()
+async def memory_model_write_faults(dut):
+    """A dropped B never comes, a delayed B comes after the write's time-out, and
+    the stray ID is one that no outstanding or timed-out write holds."""
+    rng, mode, shim, master = await start(dut, ShimConfig(drop_b_at=(2,), late_b_at=(4,)),
+                                          "memory-write-faults-ash")
+    ports = WritePorts(dut)
+    tasks = await write_concurrent(dut, master, rng, mode, 6)
+    held = {record.id for record in shim.write_ids.values() if record.busy(shim.cycle())}
+    stray = shim.free_write_id(shim.cycle())
+    dut._log.info(f"write faults: IDs held {sorted(held)}, stray ID {stray}")
+    assert stray is not None and stray not in held
+    for _ in range(WRITE_TIME_LIMIT + 40):
+        await RisingEdge(dut.clk)
+    latencies = dict(ports.latencies())
+    dut._log.info(f"write faults: latencies {latencies}; {shim.summary()}")
+    assert latencies[1] is None, "the dropped B came"
+    assert not tasks[1].done()
+    assert latencies[3] is not None and latencies[3] > WRITE_TIME_LIMIT
+    assert all(1 <= latencies[index] <= WRITE_RESPONSE_MAX for index in (0, 2, 4, 5))
+    assert shim.counts["dropped_b"] == 2 and shim.counts["late_b"] == 1
+    assert {1, 3} <= shim.timed_out_ids
+    assert shim.free_write_id(shim.cycle()) not in {1, 3}
+    assert not shim.violations, shim.violations
