@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from pbm_env import PbmEnv, TestFailure, seed_name
+from pbm_irq import Irq
 from pbm_model import REGION_BYTES
 from pbm_regs_map import read_header
 from pbm_traffic import Phases, Scripted, Uniform
@@ -218,36 +219,11 @@ async def registers_reset_and_map(dut):
     await env.check_end()
 
 
-class IrqMonitor:
-    """Records irq_o for every cycle; the value read after an edge is the
-    value of the cycle that the edge ends."""
-
-    def __init__(self, env):
-        self.env = env
-        self.levels = {}
-        cocotb.start_soon(self.run())
-
-    async def run(self):
-        dut = self.env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            self.levels[self.env.sim_cycle() - 1] = int(dut.irq.value)
-
-    async def check(self, what, access, before, after):
-        """irq_o is `before` up to access + 1 and `after` from access + 2 on."""
-        await self.env.wait_cycles(4)
-        seen = [self.levels.get(access + step) for step in range(4)]
-        want = [before, before, after, after]
-        if seen != want:
-            self.env.problem(self.env.cycle, None,
-                             f"{what}: irq_o {want} in cycles {access} to {access + 3}", f"{seen}")
-
-
 @cocotb.test()
 async def registers_error_status_and_irq(dut):
     """Write-one-to-clear, byte lanes, a bit set while it is cleared, flush refusal, irq_o."""
     env, apb = await start(dut, "registers-errors")
-    irq = IrqMonitor(env)
+    irq = Irq(env)
     status_address = REGISTERS["ERROR_STATUS"]
     mode_refused = HEADER["PBM_ERROR_MODE_REFUSED"]
     exhausted = HEADER["PBM_ERROR_PAGES_EXHAUSTED"]

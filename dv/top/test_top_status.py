@@ -6,6 +6,7 @@ from cocotb.triggers import RisingEdge
 from pbm_env import (COUNTER_ADDRESS, COUNTERS, REG_ERROR_STATUS, REG_FLUSH, REG_HEAD_HIGH_WATER,
                      REG_HIGH_WATERMARK, REG_IRQ_ENABLE, REG_LAZY_THRESHOLD, REG_MODE, REG_PAGE_LIMIT,
                      REG_TAIL_HIGH_WATER, REG_TAIL_OCCUPANCY, PbmEnv, TestFailure, seed_name)
+from pbm_irq import Irq
 from pbm_memory import ShimConfig
 from pbm_model import (DROP_TAIL_OVERFLOW, EGRESS_DELAY, MODES, PAGE_COUNT, READ_LATENCY_MAX,
                        RESET_QUIET_CYCLES, SLOTS, WRITE_RESPONSE_MAX)
@@ -56,24 +57,6 @@ FLUSH_QUEUE_MODE2 = 61
 def bit_names(bits):
     names = [name for name in ERROR_NAMES if bits & ERROR[name]]
     return "+".join(names) if names else "none"
-
-
-class Irq:
-    """irq_o in every cycle; the value read after an edge belongs to the cycle that the edge ends."""
-
-    def __init__(self, env):
-        self.env = env
-        self.levels = {}
-        cocotb.start_soon(self.run())
-
-    async def run(self):
-        dut = self.env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            self.levels[self.env.sim_cycle() - 1] = int(dut.irq.value)
-
-    def high_cycles(self, first, last):
-        return [cycle for cycle in range(first, last + 1) if self.levels.get(cycle)]
 
 
 class Responses:
