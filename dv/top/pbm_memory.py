@@ -2,7 +2,7 @@
 
 import os
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 from pbm_model import (ACCEPTANCE_STALL_RUN, ACCEPTANCE_STALL_WINDOW, CELL_BYTES,
                        MAX_READS_OUTSTANDING, MAX_WRITES_OUTSTANDING, PAGE_COUNT,
@@ -27,6 +27,8 @@ RESERVE_MIN = 64
 LATE_AFTER_TIMEOUT = 8
 TIMEOUT_GRACE = 16
 
+WRITE_ORDERS = ("in order", "reorder")
+
 # A delayed B arrives this long after its write's last handshake, past the time-out
 LATE_B_DELAY = WRITE_TIME_LIMIT + 9
 
@@ -49,7 +51,8 @@ class ShimConfig:
     late_burst_at: tuple = ()
     drop_b_at: tuple = ()
     respond_after_reset: bool = False
-    write_order: str = "in order"
+    # "in order", or "reorder" for B across IDs in any order; a test list entry may set it
+    write_order: str = field(default_factory=lambda: os.environ.get("PBM_WRITE_ORDER", "in order"))
     late_b_at: tuple = ()
     late_b_delay: int = LATE_B_DELAY
 
@@ -339,6 +342,7 @@ class DramShim:
         self.applied_until = None
         self.last_in_order = None
         self.answered_index = 0
+        self.stray_b = []
         self.write_count_total = 0
         self.writes_completed = 0
         self.write_latency_step = 0
@@ -620,6 +624,8 @@ class DramShim:
         """B cycle of a write that the memory answers within the contract."""
         low = max(record.handshake + PUSH_AHEAD, now + PUSH_AHEAD)
         high = record.handshake + WRITE_RESPONSE_MAX
+        if self.config.write_order not in WRITE_ORDERS:
+            raise ValueError(f"write order {self.config.write_order!r} is not one of {WRITE_ORDERS}")
         if self.config.write_order == "reorder":
             # Each write at its own latency, one B per cycle, so later writes often answer first
             taken = {pending.target for pending in self.responses}
@@ -717,8 +723,7 @@ class DramShim:
         stray = self.free_write_id(sample) if due and not b_sent else None
         if stray is not None:
             self.config.unknown_b_at = tuple(c for c in self.config.unknown_b_at if c > sample)
-            self.counts["unknown_ids"] += 1
-            self.b_source.send_nowait(self.BTransaction(bid=stray, bresp=RESP_OKAY))
+            self.send_stray(stray, sample)
         for burst in self.reads.missed:
             if burst.eager_finish is not None and burst.eager_finish > burst.deadline:
                 self.checker.violation(now, f"read id {burst.id} from cycle {burst.arrival}: "
@@ -728,6 +733,13 @@ class DramShim:
                 self.model_late.append((now, f"read id {burst.id} from cycle {burst.arrival} "
                                         "left after its deadline by the memory model's choice"))
         self.reads.missed.clear()
+
+    def send_stray(self, burst_id, sample):
+        """Push a B with an ID that no write holds; record its cycle, ID and the writes held then."""
+        held = sum(1 for record in self.write_ids.values() if record.busy(sample))
+        self.stray_b.append((sample, burst_id, held))
+        self.counts["unknown_ids"] += 1
+        self.b_source.send_nowait(self.BTransaction(bid=burst_id, bresp=RESP_OKAY))
 
     def send_response(self, record, sample):
         """Push the B of one write; a B after the write's time-out goes as OKAY and counts late."""
@@ -785,16 +797,16 @@ class DramShim:
         """Push one B that no write waits for: with an ID that no outstanding or
         timed-out write holds it breaks the contract, and with ID 0 in the quiet
         window after reset it is late. Return the ID."""
-        burst_id = 0
         if foreign:
-            burst_id = self.free_write_id(self.cycle() + PUSH_AHEAD)
+            sample = self.cycle() + PUSH_AHEAD
+            burst_id = self.free_write_id(sample)
             if burst_id is None:
                 raise RuntimeError("every write ID is held, so no stray B can be sent")
-            self.counts["unknown_ids"] += 1
-        else:
-            self.counts["late_b"] += 1
-        self.b_source.send_nowait(self.BTransaction(bid=burst_id, bresp=RESP_OKAY))
-        return burst_id
+            self.send_stray(burst_id, sample)
+            return burst_id
+        self.counts["late_b"] += 1
+        self.b_source.send_nowait(self.BTransaction(bid=0, bresp=RESP_OKAY))
+        return 0
 
     def send_beat(self, burst, index):
         address = burst.address + index * CELL_BYTES

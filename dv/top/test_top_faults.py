@@ -33,8 +33,25 @@ async def memory_read_errors(dut):
 
 @cocotb.test()
 async def memory_write_errors(dut):
-    """SLVERR and DECERR on write responses poison the rest of the page."""
-    await faulty_memory(dut, "memory-write-errors", ShimConfig(write_error_rate=0.03))
+    """SLVERR and DECERR on write responses, which come back in any order across
+    IDs, poison the rest of the page."""
+    env = await faulty_memory(dut, "memory-write-errors",
+                              ShimConfig(write_error_rate=0.03, write_order="reorder"))
+    counts = env.shim.counts
+    if not counts["write_slverr"] + counts["write_decerr"] or not counts["reordered_b"]:
+        raise TestFailure(f"[{env.seed}] write errors and responses out of write order both "
+                          f"seen, got {env.shim.summary()}; the case was not exercised")
+
+
+@cocotb.test()
+async def memory_write_reorder(dut):
+    """Write responses in any order across IDs, each at its own latency within the
+    contract, under traffic in mode 0: every queue keeps its order, no cell is
+    lost and every cell leaves ok."""
+    env = await faulty_memory(dut, "memory-write-reorder", ShimConfig(write_order="reorder"))
+    if not env.shim.counts["reordered_b"]:
+        raise TestFailure(f"[{env.seed}] no write response came back ahead of an earlier "
+                          "write's; the case was not exercised")
 
 
 @cocotb.test()

@@ -9,7 +9,7 @@ from pbm_env import (COUNTER_ADDRESS, COUNTERS, REG_ERROR_STATUS, REG_FLUSH, REG
 from pbm_irq import Irq
 from pbm_memory import ShimConfig
 from pbm_model import (DROP_TAIL_OVERFLOW, EGRESS_DELAY, MODES, PAGE_COUNT, READ_LATENCY_MAX,
-                       RESET_QUIET_CYCLES, SLOTS, WRITE_RESPONSE_MAX)
+                       RESET_QUIET_CYCLES, SLOTS, WRITE_RESPONSE_MAX, WRITE_TIME_LIMIT)
 from pbm_regs_map import read_header
 from pbm_traffic import Directed, Phases, Uniform
 
@@ -29,6 +29,8 @@ STATUS_LAG = 2
 SAMPLE_MARGIN = 4
 # Cycles a time-out takes past its deadline
 TIMEOUT_GRACE = 16
+# A write taken before a write time-out may reach AW this long after it
+TAKEN_MARGIN = 16
 EVENT_LIMIT = 6_000
 # Cycles from a PAGE_LIMIT write's access cycle to the cycle in which it applies
 LIMIT_LATENCY = 5
@@ -43,6 +45,7 @@ SCRIPTED_EVENTS = ("CELLS_ACCEPTED", "CELLS_DEPARTED", "DROP_INVALID", "DROP_FLU
 # Counters that the environment polls for losses, and that the wrap test leaves at zero
 WATCHED = ("DROP_TAIL_OVERFLOW", "DROP_BUFFER_FULL", "HEAD_MISSES")
 
+STRAY_RESPONSES = 3
 BLOCK_QUEUES = {"write error": 20, "read error": 21, "read time-out": 22, "write time-out": 23}
 FLUSHED_QUEUE = 7
 MISS_QUEUE = 5
@@ -60,12 +63,16 @@ def bit_names(bits):
 
 
 class Responses:
-    """R and B handshakes as (cycle, ID, response), counted like the irq_o record."""
+    """R and B handshakes as (cycle, ID, response), and AR, AW and last W
+    handshakes, counted like the irq_o record."""
 
     def __init__(self, env):
         self.env = env
         self.reads = []
         self.writes = []
+        self.read_addresses = []
+        self.write_addresses = []
+        self.last_beats = []
         cocotb.start_soon(self.run())
 
     async def run(self):
@@ -77,6 +84,28 @@ class Responses:
                 self.writes.append((cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
             if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
                 self.reads.append((cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rresp.value)))
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.read_addresses.append((cycle, int(dut.m_axi_arid.value)))
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                self.write_addresses.append((cycle, int(dut.m_axi_awid.value)))
+            if (int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value)
+                    and int(dut.m_axi_wlast.value)):
+                self.last_beats.append(cycle)
+
+    def write_handshake(self, index):
+        """Cycle of the later of the AW and last W handshakes of the index-th write (from 1)."""
+        if len(self.write_addresses) < index or len(self.last_beats) < index:
+            return None
+        return max(self.write_addresses[index - 1][0], self.last_beats[index - 1])
+
+    def write_response(self, index):
+        """Cycle of the first B with the ID of the index-th write after its handshake."""
+        handshake = self.write_handshake(index)
+        if handshake is None:
+            return None
+        burst_id = self.write_addresses[index - 1][1]
+        return next((cycle for cycle, ident, _ in self.writes
+                     if ident == burst_id and cycle > handshake), None)
 
     @staticmethod
     def first(records, after, match):
@@ -85,6 +114,23 @@ class Responses:
             if cycle >= after and match(ident, response):
                 return cycle + 1
         return None
+
+
+def write_timeout_cycle(handshake):
+    """Testbench count of the cycle in which a write whose later handshake was in
+    cycle handshake of the port record shows its time-out."""
+    return handshake + WRITE_TIME_LIMIT + 1 + 1
+
+
+def read_timeout_window(address):
+    """Testbench counts of the first and last cycle in which the time-out of a read
+    whose AR was in cycle address of the port record may show. The last beat is
+    due in cycles address + 1 to address + 128, and the burst times out 16 cycles
+    later, in cycle address + 145. One cycle earlier is taken too, since the
+    specification does not say whether the 16 cycles include the one that ends
+    them."""
+    shown = address + READ_LATENCY_MAX + TIMEOUT_GRACE + 1 + 1
+    return shown - 1, shown
 
 
 async def write_at(env, address, value):
@@ -253,7 +299,8 @@ async def status_irq_each_enable(dut):
 @cocotb.test()
 async def status_irq_each_enable_cycle(dut):
     """The events of status_irq_each_enable, with irq_o required to rise in the
-    second to fourth cycle after the R or B handshake that sets bits 1, 2, 3 and 6."""
+    second to fourth cycle after the R or B handshake that sets bits 1, 2, 3 and 6,
+    and after the cycle in which a read or write time-out shows (bits 4 and 5)."""
     await irq_each_enable(dut, "status-irq-each-enable-cycle", exact=True)
 
 
@@ -311,9 +358,9 @@ async def irq_each_enable(dut, name, exact):
 
     async def contract_violation():
         start = env.sim_cycle()
-        shim.inject_b(foreign=True)
+        stray = shim.inject_b(foreign=True)
         await env.wait_cycles(20)
-        return Responses.first(responses.writes, start, lambda ident, response: ident != 0)
+        return Responses.first(responses.writes, start, lambda ident, response: ident == stray)
     await sticky_event(env, irq, "CONTRACT_VIOLATION", contract_violation, exact=exact)
 
     # Blocks to DRAM from here on, one queue per event
@@ -342,23 +389,33 @@ async def irq_each_enable(dut, name, exact):
         return Responses.first(responses.reads, 0, lambda ident, response: response)
     await sticky_event(env, irq, "READ", read_error, exact=exact)
 
+    # The read that is dropped is the next AR on the ports
     async def read_timeout():
         queue = BLOCK_QUEUES["read time-out"]
         await write_block(env, traffic, queue)
         config.drop_burst_at = (shim.read_count_total + 1,)
+        index = len(responses.read_addresses)
         traffic.add_requests(env.cycle + 4, queue, env.model.mode.block)
         await wait_for(env, "the dropped read", lambda: shim.counts["dropped_bursts"])
         await env.wait_cycles(READ_LATENCY_MAX + TIMEOUT_GRACE + 16)
-    await sticky_event(env, irq, "READ_TIMEOUT", read_timeout)
+        if len(responses.read_addresses) <= index:
+            raise TestFailure(env.failure_text("the AR of the dropped read not seen"))
+        return read_timeout_window(responses.read_addresses[index][0])
+    await sticky_event(env, irq, "READ_TIMEOUT", read_timeout, exact=exact)
 
     # The last event, since no write is issued after a write time-out until reset
     async def write_timeout():
-        config.drop_b_at = (shim.writes_completed + 1,)
+        index = shim.writes_completed + 1
+        config.drop_b_at = (index,)
         await write_block(env, traffic, BLOCK_QUEUES["write time-out"])
         await env.wait_cycles(WRITE_RESPONSE_MAX + TIMEOUT_GRACE + 16)
         if not shim.counts["dropped_b"]:
             raise TestFailure(f"[{env.seed}] the write response was not held back")
-    await sticky_event(env, irq, "WRITE_TIMEOUT", write_timeout)
+        handshake = responses.write_handshake(index)
+        if handshake is None:
+            raise TestFailure(env.failure_text(f"the AW and W of write {index} not seen"))
+        return write_timeout_cycle(handshake)
+    await sticky_event(env, irq, "WRITE_TIMEOUT", write_timeout, exact=exact)
 
     traffic.draining = True
     await env.drain()
@@ -631,13 +688,16 @@ async def status_counters_wrap(dut):
     await env.check_end(counters=False)
 
 
-async def write_timeout_under_traffic(dut, name, mode):
-    """A write response dropped while cells arrive and leave on 16 queues. Writes
-    go on until the design's own time-out, then stop, every accepted AW gets its
-    W beats, no block is read that was not written, and every cell leaves with
-    its own data, poisoned or not for blocks written after the lost response."""
+async def write_timeout_under_traffic(dut, name, mode, late=False):
+    """One write response dropped, or sent after the write's time-out when late,
+    while cells arrive and leave on 16 queues. The design times out that write
+    at its own deadline, takes no new write from then on, gives every accepted
+    AW its W beats, and matches every other B to its own write by ID. Each cell
+    leaves poisoned exactly when its block was read back and it or an earlier
+    block of its page failed."""
     env = PbmEnv(dut, seed_name(name, "juniper"), mode=0, shim=ShimConfig())
     await env.start()
+    responses = Responses(env)
     if mode:
         await env.set_mode(mode)
     await env.write_register(REG_LAZY_THRESHOLD, 0)
@@ -647,40 +707,60 @@ async def write_timeout_under_traffic(dut, name, mode):
     env.traffic = traffic
     traffic.start = env.cycle
     await env.wait_cycles(1_200)
-    shim.config.drop_b_at = (shim.writes_completed + 1,)
-    await wait_for(env, "the dropped write response", lambda: shim.counts["dropped_b"])
-    dropped = env.cycle
-    writes = shim.counts["write_bursts"]
 
-    # The design's own time-out, which may come later when other writes follow
-    while not await env.read_register(COUNTER_ADDRESS["WRITE_TIMEOUTS"]):
-        if traffic.arrivals_done(env.cycle):
-            env.problem(env.cycle, None, "WRITE_TIMEOUTS 1 while the traffic runs", "0")
-            break
-        await env.wait_cycles(16)
-    timed_out = env.cycle
+    # Fault the next write, and find its handshake on the ports
+    index = shim.writes_completed + 1
+    if late:
+        shim.config.late_b_at = (index,)
+    else:
+        shim.config.drop_b_at = (index,)
+    await wait_for(env, "the faulted write response", lambda: shim.counts["dropped_b"])
     await env.wait_cycles(8)
-    at_timeout = shim.counts["write_bursts"]
-    env.log.info(f"[{env.seed}] write response dropped at cycle {dropped} after {writes} writes; "
-                 f"WRITE_TIMEOUTS 1 by cycle {timed_out}, {at_timeout} writes by then")
+    handshake = responses.write_handshake(index)
+    if handshake is None:
+        raise TestFailure(env.failure_text(f"the AW and W of write {index} not seen"))
+    timeout = write_timeout_cycle(handshake)
+
+    # WRITE_TIMEOUTS reads 1 from the third cycle after the time-out shows
+    await env.wait_cycles(max(0, timeout + STATUS_LAG + 1 - env.sim_cycle()))
+    counted = await env.read_register(COUNTER_ADDRESS["WRITE_TIMEOUTS"])
+    env.log.info(f"[{env.seed}] write {index} (ID {responses.write_addresses[index - 1][1]}) "
+                 f"handshake in cycle {handshake + 1}, time-out due in cycle {timeout}, "
+                 f"WRITE_TIMEOUTS {counted} by cycle {env.sim_cycle()}")
+    if counted != 1:
+        env.problem(env.cycle, None, f"WRITE_TIMEOUTS 1 from cycle {timeout + STATUS_LAG + 1}",
+                    f"{counted} in cycle {env.sim_cycle()}")
     while not traffic.arrivals_done(env.cycle):
         await env.wait_cycles(100)
     await env.drain()
-    later = shim.counts["write_bursts"] - at_timeout
-    env.log.info(f"[{env.seed}] {later} AW after the time-out, {len(shim.write_addresses)} AW "
-                 f"without their W beats, ERROR_STATUS 0x"
-                 f"{await env.read_register(REG_ERROR_STATUS):03x}")
+
+    # Only writes taken before the time-out may still start
+    last_taken = timeout + TAKEN_MARGIN
+    later = sum(1 for cycle, _ in responses.write_addresses if cycle + 1 > last_taken)
+    errors = await env.read_register(REG_ERROR_STATUS)
+    env.log.info(f"[{env.seed}] {later} AW after cycle {last_taken}, "
+                 f"{len(shim.write_addresses)} AW without their W beats, ERROR_STATUS "
+                 f"0x{errors:03x} ({bit_names(errors)})")
     if later:
         env.problem(env.cycle, None, "no AW after the write time-out", f"{later} more")
     if shim.write_addresses:
         env.problem(env.cycle, None, "the W beats of every accepted AW",
                     f"{len(shim.write_addresses)} AW without them")
+    want = ERROR["WRITE_TIMEOUT"] | (ERROR["LATE_RESPONSE"] if late else 0)
+    if errors != want:
+        env.problem(env.cycle, None, f"ERROR_STATUS 0x{want:03x} ({bit_names(want)})",
+                    f"0x{errors:03x} ({bit_names(errors)})")
+    response = responses.write_response(index)
+    if late and (response is None or response <= handshake + WRITE_TIME_LIMIT):
+        env.problem(env.cycle, None, f"the delayed B after cycle {timeout}",
+                    f"B in cycle {response}")
 
-    # The design matches the B that follow the lost one to earlier writes, and may
-    # count them late, which the memory's record cannot tell
-    env.log.info(f"[{env.seed}] LATE_RESPONSES not checked: the B after the lost one answer "
-                 "earlier writes in the design's order")
-    await env.check_end(skip=("LATE_RESPONSES",))
+    # Report the poison the memory record gives, which the scoreboard held each cell to
+    poisoned = env.scoreboard.poisoned_outputs
+    failed = sum(len(blocks) for blocks in shim.page_poison.failed.values())
+    env.log.info(f"[{env.seed}] failed writes {failed}, poisoned outputs {poisoned}, late "
+                 f"responses {shim.counts['late_b']}, contract violations {shim.counts['unknown_ids']}")
+    await env.check_end()
 
 
 @cocotb.test()
@@ -693,3 +773,118 @@ async def status_write_timeout_under_traffic(dut):
 async def status_write_timeout_under_traffic_mode0(dut):
     """A write time-out under traffic in mode 0."""
     await write_timeout_under_traffic(dut, "status-write-timeout-traffic-mode0", 0)
+
+
+@cocotb.test()
+async def status_write_late_response_under_traffic(dut):
+    """A write response sent 89 cycles after its write, under traffic in mode 2:
+    one write time-out, exactly one late response and no contract violation."""
+    await write_timeout_under_traffic(dut, "status-write-late-response", 2, late=True)
+
+
+@cocotb.test()
+async def status_write_late_response_under_traffic_mode0(dut):
+    """The late write response of status_write_late_response_under_traffic, in mode 0."""
+    await write_timeout_under_traffic(dut, "status-write-late-response-mode0", 0, late=True)
+
+
+@cocotb.test()
+async def status_write_deadline_edge(dut):
+    """Single writes in mode 0 whose B comes 80 cycles after the later of their AW
+    and last W handshakes are in time, and one whose B comes 81 cycles after
+    times out and counts as a late response. The B at 80 is outside the memory
+    contract's 64 cycles, which the design does not check."""
+    env = PbmEnv(dut, seed_name("status-write-deadline-edge", "juniper"), mode=0,
+                 shim=ShimConfig())
+    await env.start()
+    responses = Responses(env)
+    shim = env.shim
+    await env.write_register(REG_LAZY_THRESHOLD, 0)
+    await env.write_register(REG_HIGH_WATERMARK, 0)
+    traffic = Directed(rng=env.rng)
+    env.traffic = traffic
+
+    # Send each B at the chosen distance, and read the counters after it
+    for step, (delay, timeouts, late) in enumerate(((WRITE_TIME_LIMIT, 0, 0),
+                                                   (WRITE_TIME_LIMIT, 0, 0),
+                                                   (WRITE_TIME_LIMIT + 1, 1, 1))):
+        index = shim.writes_completed + 1
+        shim.config.late_b_at = (index,)
+        shim.config.late_b_delay = delay
+        await write_block(env, traffic, 30 + step)
+        handshake = responses.write_handshake(index)
+        response = responses.write_response(index)
+        seen = (await env.read_register(COUNTER_ADDRESS["WRITE_TIMEOUTS"]),
+                await env.read_register(COUNTER_ADDRESS["LATE_RESPONSES"]),
+                await env.read_register(COUNTER_ADDRESS["CONTRACT_VIOLATIONS"]))
+        distance = None if handshake is None or response is None else response - handshake
+        env.log.info(f"[{env.seed}] write {index}: B {distance} cycles after its handshake; "
+                     f"WRITE_TIMEOUTS, LATE_RESPONSES, CONTRACT_VIOLATIONS {seen}")
+        if distance != delay:
+            env.problem(env.cycle, None, f"B {delay} cycles after the handshake", f"{distance}")
+        if seen != (timeouts, late, 0):
+            env.problem(env.cycle, None, f"WRITE_TIMEOUTS, LATE_RESPONSES, CONTRACT_VIOLATIONS "
+                        f"{(timeouts, late, 0)} after a B at {delay} cycles", f"{seen}")
+
+    # Cells of the timed-out block were read back or claimed, and every one must leave
+    traffic.add_requests(env.cycle + 4, 30, env.model.mode.block)
+    traffic.add_requests(env.cycle + 4 + env.model.mode.block, 31, env.model.mode.block)
+    traffic.add_requests(env.cycle + 4 + 2 * env.model.mode.block, 32, env.model.mode.block)
+    traffic.draining = True
+    await env.drain()
+    await env.check_end()
+
+
+@cocotb.test()
+async def status_stray_write_response(dut):
+    """B transfers with an ID that no outstanding or timed-out write holds, sent
+    while writes are outstanding under traffic in mode 0. Each is counted in
+    CONTRACT_VIOLATIONS, the first raises irq_o with bit 3 alone enabled in the
+    second to fourth cycle after its handshake, no other ERROR_STATUS bit is
+    set, and every cell leaves intact."""
+    env = PbmEnv(dut, seed_name("status-stray-write-response", "juniper"), mode=0,
+                 shim=ShimConfig(write_order="reorder"))
+    await env.start()
+    irq = Irq(env)
+    responses = Responses(env)
+    shim = env.shim
+    await env.write_register(REG_LAZY_THRESHOLD, 0)
+    await env.write_register(REG_HIGH_WATERMARK, 0)
+    enabled = await write_at(env, REG_IRQ_ENABLE, ERROR["CONTRACT_VIOLATION"])
+    traffic = Phases(Uniform(16, env.rng, rate_in=0.6, rate_out=0.6), 1_500, 3_000)
+    env.traffic = traffic
+    traffic.start = env.cycle
+
+    # Send each stray B while a write is outstanding
+    for _ in range(STRAY_RESPONSES):
+        await env.wait_cycles(800)
+        await wait_for(env, "an outstanding write", lambda: any(
+            record.busy(env.sim_cycle() + 8) for record in shim.write_ids.values()))
+        shim.config.unknown_b_at = (env.sim_cycle() + 2,)
+        await wait_for(env, "the stray B", lambda: not shim.config.unknown_b_at)
+    while not traffic.arrivals_done(env.cycle):
+        await env.wait_cycles(100)
+    await env.drain()
+
+    # The first stray B on the ports, and irq_o around it
+    strays = shim.stray_b
+    env.log.info(f"[{env.seed}] stray B (cycle, ID, writes held): {strays}")
+    if len(strays) != STRAY_RESPONSES or not all(held for _, _, held in strays):
+        env.problem(env.cycle, None, f"{STRAY_RESPONSES} stray B, each while writes are "
+                    "outstanding", f"{strays}")
+    first = None
+    if strays:
+        first = Responses.first(responses.writes, strays[0][0] - 4,
+                                lambda ident, response: ident == strays[0][1])
+    rise = irq.high_cycles(enabled + 2, env.sim_cycle() - 4)
+    rise = rise[0] if rise else None
+    env.log.info(f"[{env.seed}] first stray B in cycle {first}, irq_o rose in cycle {rise}")
+    if first is None or rise is None or not first + 1 <= rise <= first + 1 + STATUS_LAG:
+        env.problem(env.cycle, None, f"irq_o rising in cycles {first and first + 1} to "
+                    f"{first and first + 1 + STATUS_LAG}", f"rose in cycle {rise}")
+    errors = await env.read_register(REG_ERROR_STATUS)
+    if errors != ERROR["CONTRACT_VIOLATION"]:
+        env.problem(env.cycle, None, "ERROR_STATUS with bit 3 alone",
+                    f"0x{errors:03x} ({bit_names(errors)})")
+    env.log.info(f"[{env.seed}] write responses out of write order {shim.counts['reordered_b']}")
+    await env.check_end()
