@@ -119,9 +119,10 @@ a cell passes through the steps below.
    room, and asks ``pbm_page_alloc`` to append a block to the queue's page chain.
    The tail reader then pops the b cells from the tail list without freeing
    them, into the write buffer, and ``pbm_mem_port`` writes them as one AXI
-   burst. The write response retires the record, the queue's count of
-   acknowledged blocks goes up by one, and the b retained tail slots are
-   freed.
+   burst with the write record's index as its AWID. Once the write
+   responses of this block and every earlier block are in, the record
+   retires, the queue's count of acknowledged blocks goes up by one, and
+   the b retained tail slots are freed.
 #. **Grant.** Every b advance cycles the replenisher picks the queue with the
    oldest uncovered request and sends a ``grant``. The tail writer turns it
    into the first of three actions that applies. A queue with an
@@ -229,8 +230,11 @@ a message is valid.
    * - ``write_rsp``
      - mem_port to tail writer
      - valid
-     - One per ``write_cmd``, in order: the BRESP, or ``timeout`` when the
-       response never came (writes then stop until reset).
+     - One per ``write_cmd``, in command order whatever the order of the B
+       transfers: the write's own BRESP, or ``timeout`` with SLVERR when its
+       B missed the deadline. After the first time-out no new
+       ``write_cmd`` is taken until reset, and every one already taken still
+       gets its own response.
    * - ``append``
      - tail writer to head_egress
      - valid, ready
@@ -542,7 +546,7 @@ ready and comes round again.
        after waiting three unless transfers wait below ``HIGH_WATERMARK``.
    * - Write records
      - 32 records in flops, in order. Write commands leave in order and skip
-       records whose page append failed. Responses return in order. The head
+       records whose page append failed. Responses are applied in order. The head
        record retires through the decision pipeline and then releases its b
        retained slots, one per cycle.
    * - Head appends
@@ -594,9 +598,26 @@ leader pops, and ``grant`` is valid. The next leader is loaded one cycle
 after the pop. Low-latency mode takes its result after 3 stages, at the
 64-leaf level.
 
-**Memory port.** A write command enters a 2-entry AW FIFO and its beats a
-2-entry W FIFO. B is registered, matched to the oldest record and returned as
-``write_rsp``. A read command takes the lowest free read record, writes its
+**Memory port.** A write command takes the next of 32 write records, in a
+ring, and enters a 2-entry AW FIFO, and its beats a 2-entry W FIFO. The
+record's ring index is its AWID, and it is free again only after the record
+has retired, so no two outstanding writes share an ID. B is registered, and
+whether its record was armed (AW and last W beat both taken) is registered
+with it from the flags before that cycle, so a B in the cycle of its own last
+W beat is a contract violation. A B is matched to record BID if that record
+is live, armed and not yet answered, and its BRESP is kept there. The oldest
+record retires, one per cycle, once answered or timed out, and is returned as
+``write_rsp``. A B for the head record retires it in the cycle after the B.
+
+Each write record is stamped with the later of its AW handshake and last W
+beat. Only the head record is timed: stamps rise by at least one cycle from
+record to record and one record retires per cycle, so every unanswered
+record reaches the head by its own deadline. An assertion checks that no
+live, armed, unanswered record is older than the time-out age. A time-out
+sets the record's late flag. A later B with that ID is counted late and
+clears the flag, and any further one is a contract violation. After the
+first time-out ``write_cmd_ready`` stays low, while the records already
+taken go on to AW, W and B as before. A read command takes the lowest free read record, writes its
 slot list to the landing table in the next cycle, and enters a 2-entry AR
 FIFO. An R beat is
 registered as it is taken. In the next cycle it is checked against its record

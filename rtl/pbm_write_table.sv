@@ -305,8 +305,7 @@ module pbm_write_table
         resolve_q <= resolve_q + record_t'(append_valid_i);
         count_q   <= count_q + count_t'(alloc) - count_t'(free_head);
       end
-      // A missing write response cannot be matched any more, so writes stay
-      // stopped until reset.
+      // No new write is taken after a write time-out, until reset
       if (write_rsp_valid_i && write_rsp_i.timeout) begin
         stopped_q <= 1'b1;
       end

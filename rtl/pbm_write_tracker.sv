@@ -93,7 +93,8 @@ module pbm_write_tracker
 
   // Table pointers
   // Records are taken at tail_q, receive their beats at beat_q, leave on AW
-  // at aw_q and on W at wlast_q, and retire at head_q.
+  // at aw_q and on W at wlast_q, and retire at head_q. A record's ring index
+  // is its AWID.
   pointer_t tail_q;
   pointer_t tail_d;
   pointer_t beat_q;
@@ -110,34 +111,15 @@ module pbm_write_tracker
 
   assign record_count = tail_q - head_q;
 
-  // Records owed to the bus after a stop
-  // A stop must not split a burst across the channels, since AXI needs W
-  // beats for every AW and an AW for every W burst. A record whose AW or
-  // W has reached the bus is finished on both, and the records behind it
-  // are dropped. The tail pointer is frozen once stopped, so the distance
-  // to it orders the channel pointers even after the head passes them.
-  // Every term is qualified by the stop, so the shown flags are read only
-  // once stopped.
-  pointer_t aw_left;
-  pointer_t wlast_left;
-  pointer_t beat_left;
-  logic aw_shown_q;
-  logic w_shown_q;
-  logic w_open;
-  logic aw_owed;
-  logic w_owed;
-  logic beat_owed;
-  beat_t axi_beat_q;
+  record_t tail_index;
+  record_t aw_index;
+  record_t wlast_index;
+  record_t head_index;
 
-  assign aw_left = tail_q - aw_q;
-  assign wlast_left = tail_q - wlast_q;
-  assign beat_left = tail_q - beat_q;
-  assign w_open = stopped_q && (w_shown_q || (axi_beat_q != '0));
-  assign aw_owed = stopped_q && ((wlast_left < aw_left) || ((wlast_q == aw_q) && w_open));
-  assign w_owed = stopped_q && ((aw_left < wlast_left) || ((aw_q == wlast_q) && aw_shown_q) ||
-      w_open);
-  assign beat_owed = stopped_q && ((aw_left < beat_left) || ((aw_q == beat_q) && aw_shown_q) ||
-      ((wlast_q == beat_q) && w_open));
+  assign tail_index = record_t'(tail_q);
+  assign aw_index = record_t'(aw_q);
+  assign wlast_index = record_t'(wlast_q);
+  assign head_index = record_t'(head_q);
 
   // Command intake
   logic address_push_ready;
@@ -160,13 +142,9 @@ module pbm_write_tracker
   // Address channel
   address_entry_t address_head;
   fifo_count_t address_count;
-  logic aw_enable;
   logic aw_fire;
 
-  // Once writes have stopped, an address already on the bus is held until
-  // accepted, and one whose W beats have begun is still sent.
-  assign aw_enable = !stopped_q || aw_shown_q || aw_owed;
-  assign m_axi_awvalid_o = address_pop_valid && aw_enable;
+  assign m_axi_awvalid_o = address_pop_valid;
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
 
   pbm_fifo #(
@@ -175,29 +153,21 @@ module pbm_write_tracker
   ) u_address_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (stopped_q && !aw_enable),
+      .clear_i     (1'b0),
       .push_valid_i(cmd_fire),
       .push_ready_o(address_push_ready),
       .push_data_i (address_entry),
       .pop_valid_o (address_pop_valid),
-      .pop_ready_i (m_axi_awready_i && aw_enable),
+      .pop_ready_i (m_axi_awready_i),
       .pop_data_o  (address_head),
       .count_o     (address_count)
   );
 
-  assign m_axi_awid_o = '0;
+  assign m_axi_awid_o = axi_id_t'(aw_index);
   assign m_axi_awaddr_o = address_head.addr;
   assign m_axi_awlen_o = address_head.len;
   assign m_axi_awsize_o = AXI_SIZE_CELL;
   assign m_axi_awburst_o = AXI_BURST_INCR;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_shown_q <= 1'b0;
-    end else begin
-      aw_shown_q <= m_axi_awvalid_o && !m_axi_awready_i;
-    end
-  end
 
   // Beat intake
   // Beats are taken only for commands already accepted, and the burst
@@ -210,9 +180,7 @@ module pbm_write_tracker
   logic beat_final;
   write_beat_t beat_entry;
 
-  // Beats of dropped records are taken and discarded
-  assign write_beat_ready_o = !quarantine_i && (beat_q != tail_q) &&
-      (beat_push_ready || (stopped_q && !beat_owed));
+  assign write_beat_ready_o = !quarantine_i && (beat_q != tail_q) && beat_push_ready;
   assign beat_fire = write_beat_valid_i && write_beat_ready_o;
   assign beat_final = beat_index_q == last_beat;
   assign beat_entry.last = beat_final;
@@ -235,12 +203,10 @@ module pbm_write_tracker
   // Data channel
   write_beat_t beat_head;
   fifo_count_t beat_count;
-  logic w_enable;
   logic w_fire;
   logic wlast_fire;
 
-  assign w_enable = !stopped_q || w_owed;
-  assign m_axi_wvalid_o = beat_pop_valid && w_enable;
+  assign m_axi_wvalid_o = beat_pop_valid;
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
   assign wlast_fire = w_fire && beat_head.last;
 
@@ -250,12 +216,12 @@ module pbm_write_tracker
   ) u_beat_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (stopped_q && !w_owed),
-      .push_valid_i(beat_fire && (!stopped_q || beat_owed)),
+      .clear_i     (1'b0),
+      .push_valid_i(beat_fire),
       .push_ready_o(beat_push_ready),
       .push_data_i (beat_entry),
       .pop_valid_o (beat_pop_valid),
-      .pop_ready_i (m_axi_wready_i && w_enable),
+      .pop_ready_i (m_axi_wready_i),
       .pop_data_o  (beat_head),
       .count_o     (beat_count)
   );
@@ -265,34 +231,6 @@ module pbm_write_tracker
   assign m_axi_wlast_o = beat_head.last;
   assign m_axi_wuser_o = beat_head.tag;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_shown_q <= 1'b0;
-    end else begin
-      w_shown_q <= m_axi_wvalid_o && !m_axi_wready_i;
-    end
-  end
-
-  // Response capture
-  logic b_valid_q;
-  logic b_late_q;
-  axi_id_t b_id_q;
-  axi_resp_e b_resp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_late_q  <= 1'b0;
-      b_id_q    <= '0;
-      b_resp_q  <= RESP_OKAY;
-    end else begin
-      b_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
-      b_late_q  <= quarantine_i;
-      b_id_q    <= m_axi_bid_i;
-      b_resp_q  <= axi_resp_e'(m_axi_bresp_i);
-    end
-  end
-
   // Records
   logic [WRITE_RECORDS-1:0] live_q;
   logic [WRITE_RECORDS-1:0] live_d;
@@ -300,54 +238,81 @@ module pbm_write_tracker
   logic [WRITE_RECORDS-1:0] aw_done_d;
   logic [WRITE_RECORDS-1:0] w_done_q;
   logic [WRITE_RECORDS-1:0] w_done_d;
+  logic [WRITE_RECORDS-1:0] responded_q;
+  logic [WRITE_RECORDS-1:0] responded_d;
+  logic [WRITE_RECORDS-1:0] late_owed_q;
+  logic [WRITE_RECORDS-1:0] late_owed_d;
+  axi_resp_e resp_q[WRITE_RECORDS];
+  axi_resp_e resp_d[WRITE_RECORDS];
   queue_t queue_q[WRITE_RECORDS];
   queue_t queue_d[WRITE_RECORDS];
   stamp_t stamp_q[WRITE_RECORDS];
   stamp_t stamp_d[WRITE_RECORDS];
 
-  record_t tail_index;
-  record_t aw_index;
-  record_t wlast_index;
-  record_t head_index;
+  // Response capture
+  // A B may only follow the last W beat, so whether its record was armed is
+  // taken from the flags before this cycle's handshakes. A record live in
+  // this cycle cannot be replaced before the next, so the flags still belong
+  // to the record that is matched then.
+  logic b_valid_q;
+  logic b_late_q;
+  logic b_armed_q;
+  axi_id_t b_id_q;
+  axi_resp_e b_resp_q;
+  record_t b_record;
 
-  assign tail_index = record_t'(tail_q);
-  assign aw_index = record_t'(aw_q);
-  assign wlast_index = record_t'(wlast_q);
-  assign head_index = record_t'(head_q);
+  assign b_record = record_t'(m_axi_bid_i);
 
-  // Match the oldest record
-  // The response deadline runs from the later of the AW handshake and the
-  // last W beat, because B may not precede either.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_late_q  <= 1'b0;
+      b_armed_q <= 1'b0;
+      b_id_q    <= '0;
+      b_resp_q  <= RESP_OKAY;
+    end else begin
+      b_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
+      b_late_q  <= quarantine_i;
+      b_armed_q <= live_q[b_record] && aw_done_q[b_record] && w_done_q[b_record];
+      b_id_q    <= m_axi_bid_i;
+      b_resp_q  <= axi_resp_e'(m_axi_bresp_i);
+    end
+  end
+
+  // Classify the response
+  record_t b_index;
+  logic b_live;
+  logic b_match;
+  logic b_late;
+  logic b_violation;
+
+  assign b_index = record_t'(b_id_q);
+  assign b_live = b_valid_q && !b_late_q;
+  assign b_match = b_live && live_q[b_index] && b_armed_q && !responded_q[b_index];
+  assign b_late = b_live && !b_match && late_owed_q[b_index];
+  assign b_violation = b_live && !b_match && !b_late;
+
+  // Retire the oldest record
+  // Stamps rise by at least one cycle from record to record and one record
+  // retires per cycle, so the oldest unanswered record is at the head by
+  // its own deadline, and only the head is timed.
   logic   head_live;
   logic   head_armed;
+  logic   head_answer;
   stamp_t head_age;
-  logic   b_live;
-  logic   b_match;
-  logic   b_violation;
   logic   expire;
-  logic   drain;
   logic   retire;
 
-  assign head_live = head_q != tail_q;
+  assign head_live = record_count != '0;
   assign head_armed = head_live && aw_done_q[head_index] && w_done_q[head_index];
+  assign head_answer = b_match && (b_index == head_index);
   assign head_age = now - stamp_q[head_index];
-  assign b_live = b_valid_q && !b_late_q && !stopped_q;
-  assign b_match = b_live && (b_id_q == '0) && head_armed;
-  assign b_violation = b_live && !b_match;
-  assign expire = !stopped_q && head_armed && !b_match && (head_age >= stamp_t'(TIMEOUT_AGE));
+  assign expire = head_armed && !responded_q[head_index] && !head_answer &&
+      (head_age >= stamp_t'(TIMEOUT_AGE));
+  assign retire = (head_live && responded_q[head_index]) || head_answer || expire;
 
   // Deadlines run only while a record is live
   assign timing_o = head_live;
-
-  // Answer the remaining records once their beats are in, since after a
-  // time-out no response can be matched to them. A record still owed to the
-  // bus waits until its burst is complete, so its block is never read
-  // before its data is written.
-  logic head_owed;
-
-  assign head_owed = ((head_q == wlast_q) && w_owed) || ((head_q == aw_q) && aw_enable);
-  assign drain = stopped_q && (head_q != beat_q) && !head_owed;
-  assign retire = b_match || expire || drain;
 
   always_comb begin
     tail_d = tail_q;
@@ -358,6 +323,9 @@ module pbm_write_tracker
     live_d = live_q;
     aw_done_d = aw_done_q;
     w_done_d = w_done_q;
+    responded_d = responded_q;
+    late_owed_d = late_owed_q;
+    resp_d = resp_q;
     queue_d = queue_q;
     stamp_d = stamp_q;
 
@@ -367,6 +335,7 @@ module pbm_write_tracker
       live_d[tail_index] = 1'b1;
       aw_done_d[tail_index] = 1'b0;
       w_done_d[tail_index] = 1'b0;
+      responded_d[tail_index] = 1'b0;
       queue_d[tail_index] = write_cmd_i.queue;
     end
 
@@ -382,10 +351,22 @@ module pbm_write_tracker
       stamp_d[wlast_index] = now;
     end
 
+    // Record the response
+    if (b_match) begin
+      responded_d[b_index] = 1'b1;
+      resp_d[b_index] = b_resp_q;
+    end
+    if (b_late) begin
+      late_owed_d[b_index] = 1'b0;
+    end
+
     // Retire the oldest
     if (retire) begin
       head_d = head_q + 1'b1;
       live_d[head_index] = 1'b0;
+    end
+    if (expire) begin
+      late_owed_d[head_index] = 1'b1;
     end
   end
 
@@ -401,7 +382,10 @@ module pbm_write_tracker
       live_q <= '0;
       aw_done_q <= '0;
       w_done_q <= '0;
+      responded_q <= '0;
+      late_owed_q <= '0;
       for (int unsigned i = 0; i < WRITE_RECORDS; i++) begin
+        resp_q[i]  <= RESP_OKAY;
         queue_q[i] <= '0;
         stamp_q[i] <= '0;
       end
@@ -416,6 +400,9 @@ module pbm_write_tracker
       live_q <= live_d;
       aw_done_q <= aw_done_d;
       w_done_q <= w_done_d;
+      responded_q <= responded_d;
+      late_owed_q <= late_owed_d;
+      resp_q <= resp_d;
       queue_q <= queue_d;
       stamp_q <= stamp_d;
     end
@@ -428,8 +415,15 @@ module pbm_write_tracker
   write_rsp_t rsp_q;
   logic rsp_valid_q;
 
-  assign rsp_d.timeout = !b_match;
-  assign rsp_d.resp = b_match ? b_resp_q : RESP_SLVERR;
+  always_comb begin
+    rsp_d.timeout = expire;
+    rsp_d.resp = RESP_SLVERR;
+    if (responded_q[head_index]) begin
+      rsp_d.resp = resp_q[head_index];
+    end else if (head_answer) begin
+      rsp_d.resp = b_resp_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,7 +447,7 @@ module pbm_write_tracker
     events_o.write_slverr = b_match && (b_resp_q == RESP_SLVERR);
     events_o.write_decerr = b_match && (b_resp_q == RESP_DECERR);
     events_o.contract_violation = b_violation;
-    events_o.late_response = b_valid_q && (b_late_q || stopped_q);
+    events_o.late_response = (b_valid_q && b_late_q) || b_late;
     events_o.write_timeout = expire;
   end
 
@@ -488,6 +482,8 @@ module pbm_write_tracker
   assign idle_o = idle_q;
 
   // AXI beat count on W
+  beat_t axi_beat_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       axi_beat_q <= '0;
@@ -500,9 +496,25 @@ module pbm_write_tracker
   if (WRITE_RECORDS != (1 << WRITE_INDEX_BITS)) begin : g_records_check
     $error("pbm_write_tracker: WRITE_RECORDS must be a power of two");
   end
+  if (WRITE_INDEX_BITS != AXI_ID_BITS) begin : g_id_check
+    $error("pbm_write_tracker: a record index must fill the AXI ID");
+  end
   if (STAMP_BITS > TIME_BASE_BITS) begin : g_time_base_check
     $error("pbm_write_tracker: the time base is narrower than the response deadline");
   end
+
+  logic [WRITE_RECORDS-1:0] live_span;
+  logic [WRITE_RECORDS-1:0] armed;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WRITE_RECORDS; i++) begin
+      record_t offset;
+      offset = record_t'(i) - head_index;
+      live_span[i] = {1'b0, offset} < record_count;
+    end
+  end
+
+  assign armed = aw_done_q & w_done_q;
 
   `PBM_ASSERT_KNOWN(awvalid_known_a, m_axi_awvalid_o)
   `PBM_ASSERT_KNOWN(wvalid_known_a, m_axi_wvalid_o)
@@ -517,26 +529,43 @@ module pbm_write_tracker
   `PBM_ASSERT(beat_last_a, beat_fire |-> write_beat_i.last == beat_final)
   `PBM_ASSERT_NEVER(aw_quarantine_a, quarantine_i && m_axi_awvalid_o)
   `PBM_ASSERT_NEVER(w_quarantine_a, quarantine_i && m_axi_wvalid_o)
+
+  // Ring order
   `PBM_ASSERT(record_count_a, record_count <= RECORD_LIMIT)
-  `PBM_ASSERT(live_count_a, pointer_t'($countones(live_q)) == record_count)
-  `PBM_ASSERT(aw_order_a, !stopped_q |-> (aw_q - head_q) <= record_count)
-  `PBM_ASSERT(wlast_order_a, !stopped_q |-> (wlast_q - head_q) <= (beat_q - head_q))
-  `PBM_ASSERT(beat_order_a, !stopped_q |-> (beat_q - head_q) <= record_count)
-  `PBM_ASSERT(address_fifo_count_a, aw_enable |-> pointer_t'(address_count) == aw_left)
-  `PBM_ASSERT(stopped_aw_order_a, stopped_q |-> aw_left <= RECORD_LIMIT)
-  `PBM_ASSERT(stopped_wlast_order_a,
-              stopped_q |-> beat_left <= wlast_left && wlast_left <= RECORD_LIMIT)
-  `PBM_ASSERT_NEVER(aw_after_stop_a, stopped_q && m_axi_awvalid_o && !aw_shown_q && !aw_owed)
-  `PBM_ASSERT_NEVER(w_after_stop_a, stopped_q && m_axi_wvalid_o && !w_owed)
-  `PBM_ASSERT(owed_beats_kept_a, stopped_q && beat_owed |-> w_owed)
-  `PBM_ASSERT(address_fifo_cleared_a, stopped_q && !aw_enable |=> address_count == '0)
-  `PBM_ASSERT(beat_fifo_cleared_a, stopped_q && !w_owed |=> beat_count == '0)
-  `PBM_ASSERT_NEVER(retire_empty_a, retire && !head_live)
-  `PBM_ASSERT(head_age_a, head_armed && !stopped_q |-> head_age <= stamp_t'(TIMEOUT_AGE + 1))
+  `PBM_ASSERT(live_span_a, live_q == live_span)
+  `PBM_ASSERT(aw_order_a, (aw_q - head_q) <= record_count)
+  `PBM_ASSERT(wlast_order_a, (wlast_q - head_q) <= (beat_q - head_q))
+  `PBM_ASSERT(beat_order_a, (beat_q - head_q) <= record_count)
+  `PBM_ASSERT(address_fifo_count_a, pointer_t'(address_count) == tail_q - aw_q)
+  `PBM_ASSERT(beat_fifo_count_a, beat_count != '0 |-> (wlast_q != beat_q) || (beat_index_q != '0))
   `PBM_ASSERT(stopped_sticky_a, stopped_q |=> stopped_q)
+  `PBM_ASSERT_NEVER(cmd_after_stop_a, stopped_q && write_cmd_ready_o)
+
+  // IDs and responses
+  `PBM_ASSERT(aw_id_free_a, m_axi_awvalid_o |-> live_q[aw_index] && !aw_done_q[aw_index])
+  `PBM_ASSERT(b_match_record_a,
+              b_match |-> live_q[b_index] && armed[b_index] && !responded_q[b_index])
+  `PBM_ASSERT_NEVER(response_unarmed_a, (live_q & responded_q & ~armed) != '0)
+  `PBM_ASSERT_NEVER(late_owed_live_a, (late_owed_q & live_q) != '0)
+  `PBM_ASSERT_NEVER(retire_empty_a, retire && !live_q[head_index])
+  `PBM_ASSERT_NEVER(expire_answered_a, expire && (responded_q[head_index] || head_answer))
+
+  // Response deadline of every unanswered record
+  for (genvar i = 0; i < WRITE_RECORDS; i++) begin : g_deadline
+    stamp_t age;
+
+    assign age = now - stamp_q[i];
+
+    `PBM_ASSERT(age_bound_a,
+                live_q[i] && armed[i] && !responded_q[i] |-> age <= stamp_t'(TIMEOUT_AGE))
+  end
+
   `PBM_ASSERT(geometry_stable_a, !idle_q |=> $stable(block_cells_i) && $stable(block_shift_i))
   `PBM_COVER(table_full_c, record_count == RECORD_LIMIT)
   `PBM_COVER(write_timeout_c, expire)
+  `PBM_COVER(answer_after_stop_c, stopped_q && b_match)
+  `PBM_COVER(out_of_order_c, b_match && (b_index != head_index))
+  `PBM_COVER(late_after_timeout_c, b_late)
   `PBM_COVER(w_leads_aw_c, wlast_fire && !aw_done_q[wlast_index] && !aw_fire)
 
 endmodule

@@ -34,7 +34,8 @@ PAGES = 32768
 DRAM_BASE_BITS = 9
 
 # Fixed latencies of this implementation: a landing two cycles after its R
-# beat, a write response two cycles after its B, reports within three cycles
+# beat, a write response two cycles after its B or one after its time-out
+# (and one after the previous response), reports within three cycles
 LANDING_LATENCY = 2
 RESPONSE_LATENCY = 2
 REPORT_LAG = 3
@@ -95,12 +96,11 @@ class WriteTxn:
         self.accept_cycle = None
         self.aw_cycle = None
         self.wlast_cycle = None
-        self.aw_shown = False
-        self.w_shown = False
+        self.awid = None
         self.beats_in_cycle = None
         self.b_cycle = None
         self.b_resp = None
-        self.rsp_due = None
+        self.timeout_cycle = None
         self.rsp_cycle = None
         self.plan = {}
 
@@ -421,6 +421,7 @@ class Writer:
         self.responses = 0
         self.accepted = 0
         self.stop_cycle = None
+        self.last_rsp_cycle = None
         self.max_outstanding = 0
 
     def idle_inputs(self):
@@ -441,6 +442,7 @@ class Writer:
         self.cmd = None
         self.beat = None
         self.stop_cycle = None
+        self.last_rsp_cycle = None
         self.idle_inputs()
 
     def add(self, queue, page, block, plan=None):
@@ -541,20 +543,20 @@ class Writer:
         self.responses += 1
         bench.note_activity(txn.queue)
         if txn.b_cycle is not None:
-            if timeout or resp != txn.b_resp:
-                bench.fail(f"write {txn.serial}: response {timeout}/{resp}, expected BRESP {txn.b_resp}")
-            if bench.cycle != txn.b_cycle + RESPONSE_LATENCY:
-                bench.fail(f"write {txn.serial}: response {bench.cycle - txn.b_cycle} cycles after its B")
-            return
-        if self.stop_cycle is None:
+            ready = txn.b_cycle + RESPONSE_LATENCY
+            want = (0, txn.b_resp)
+        elif txn.timeout_cycle is not None:
+            ready = txn.timeout_cycle + 1
+            want = (1, SLVERR)
+        else:
             bench.fail(f"write {txn.serial}: response without a B or a time-out")
-        if not timeout or resp != SLVERR:
-            bench.fail(f"write {txn.serial}: time-out reported as {timeout}/{resp}")
-        if txn.rsp_due is not None:
-            if bench.cycle != txn.rsp_due:
-                bench.fail(f"write {txn.serial}: time-out response at {bench.cycle}, expected {txn.rsp_due}")
-        elif txn.beats_in_cycle is None or bench.cycle < txn.beats_in_cycle + 2:
-            bench.fail(f"write {txn.serial}: time-out response before its beats were taken")
+        if self.last_rsp_cycle is not None:
+            ready = max(ready, self.last_rsp_cycle + 1)
+        self.last_rsp_cycle = bench.cycle
+        if (timeout, resp) != want:
+            bench.fail(f"write {txn.serial}: response {timeout}/{resp}, expected {want[0]}/{want[1]}")
+        if bench.cycle != ready:
+            bench.fail(f"write {txn.serial}: response at {bench.cycle}, expected {ready}")
 
 
 class Reader:
@@ -803,6 +805,8 @@ class Shim:
         # Write responses
         self.b_latency = (1, WRITE_DEADLINE - 4)
         self.b_error_chance = 0.0
+        self.b_reorder = True
+        self.b_with_wlast = 0
         # Read data
         self.r_latency = (2, 40)
         self.r_gap_chance = 0.1
@@ -813,7 +817,9 @@ class Shim:
     def reset_state(self):
         self.write_order = deque()
         self.w_beat_index = 0
-        self.b_queue = deque()
+        self.b_pending = []
+        self.late_owed = set()
+        self.b_out_of_order = 0
         self.b_extra = []
         self.b_current = None
         self.read_order = deque()
@@ -825,6 +831,7 @@ class Shim:
         self.stall = {"aw": 0, "w": 0, "ar": 0}
         self.ready = {"aw": 0, "w": 0, "ar": 0}
         self.write_stop_cycle = None
+        self.timeouts = []
         self.w_handshakes = []
         self.w_before_aw = 0
 
@@ -849,7 +856,7 @@ class Shim:
 
     def quiet(self):
         return (
-            not self.b_queue
+            not self.b_pending
             and not self.b_extra
             and self.b_current is None
             and self.r_current is None
@@ -906,24 +913,46 @@ class Shim:
         bench = self.bench
         dut = bench.dut
         if self.b_current is None:
-            choice = None
-            for extra in self.b_extra:
-                if extra["start"] <= bench.cycle:
-                    choice = extra
-                    self.b_extra.remove(extra)
-                    break
-            if choice is None and self.b_queue:
-                head = self.b_queue[0]
-                # A dropped response stalls every later one, as B is in order.
-                if head["due"] <= bench.cycle and not head.get("drop"):
-                    choice = self.b_queue.popleft()
-            self.b_current = choice
+            self.b_current = self.pick_b()
         if self.b_current is None:
             dut.m_axi_bvalid_i.value = 0
             return
         dut.m_axi_bvalid_i.value = 1
         dut.m_axi_bid_i.value = self.b_current["id"]
         dut.m_axi_bresp_i.value = self.b_current["resp"]
+
+    def pick_b(self):
+        bench = self.bench
+        now = bench.cycle
+        for extra in self.b_extra:
+            if extra["start"] <= now:
+                self.b_extra.remove(extra)
+                return extra
+        # A B in the cycle of its own last W beat, which the contract forbids
+        wlast_txn = next((item for item in self.write_order if item.wlast_cycle is None), None)
+        wlast_now = (
+            self.b_with_wlast
+            and wlast_txn is not None
+            and wlast_txn.aw_cycle is not None
+            and self.ready["w"]
+            and bit(bench.dut.m_axi_wvalid_o)
+            and self.w_beat_index == bench.b - 1
+        )
+        if wlast_now:
+            self.b_with_wlast -= 1
+            return {"id": wlast_txn.awid, "resp": OKAY, "start": now}
+        ready = [entry for entry in self.b_pending if entry["due"] <= now]
+        if not ready:
+            return None
+        urgent = [entry for entry in ready if entry["deadline"] - now < 8]
+        if urgent:
+            entry = min(urgent, key=lambda item: item["deadline"])
+        elif self.b_reorder:
+            entry = self.rng.choice(ready)
+        else:
+            entry = min(ready, key=lambda item: item["due"])
+        self.b_pending.remove(entry)
+        return entry
 
     def drive_r(self):
         bench = self.bench
@@ -978,7 +1007,6 @@ class Shim:
         if bench.in_reset:
             return
         self.expire_reads()
-        self.check_write_stop(sample)
         if sample["awvalid"] and self.ready["aw"]:
             self.take_aw()
         if sample["wvalid"] and self.ready["w"]:
@@ -1009,15 +1037,19 @@ class Shim:
         if txn is None:
             bench.fail("AW with no write command outstanding")
         fields = (
-            word(dut.m_axi_awid_o),
             word(dut.m_axi_awaddr_o),
             word(dut.m_axi_awlen_o),
             word(dut.m_axi_awsize_o),
             word(dut.m_axi_awburst_o),
         )
-        want = (0, bench.block_address(txn.page, txn.block), bench.b - 1, 7, 1)
+        want = (bench.block_address(txn.page, txn.block), bench.b - 1, 7, 1)
         if fields != want:
             bench.fail(f"AW {fields}, expected {want}")
+        awid = word(dut.m_axi_awid_o)
+        holder = self.id_holder(awid)
+        if holder is not None:
+            bench.fail(f"AWID {awid} of write {txn.serial} is still held by write {holder.serial}")
+        txn.awid = awid
         txn.aw_cycle = bench.cycle
         bench.expect_event("write_burst")
         self.write_complete(txn)
@@ -1059,83 +1091,77 @@ class Shim:
             bench.memory.write(base + index * CELL_BYTES, data.to_bytes(CELL_BYTES, "little"))
             bench.tags[base + index * CELL_BYTES] = tag
         armed = max(txn.aw_cycle, txn.wlast_cycle)
+        if txn.plan.get("drop"):
+            return
         resp = OKAY
         if self.rng.random() < self.b_error_chance:
             resp = self.rng.choice((SLVERR, DECERR))
         resp = txn.plan.get("resp", resp)
         latency = txn.plan.get("latency", self.rng.randint(*self.b_latency))
-        due = armed + latency
-        if self.b_queue:
-            due = max(due, self.b_queue[-1]["due"])
-        entry = {"id": 0, "resp": resp, "due": due, "txn": txn}
-        if txn.plan.get("drop"):
-            entry["drop"] = True
-        self.b_queue.append(entry)
+        entry = {"id": txn.awid, "resp": resp, "due": armed + latency, "deadline": armed + WRITE_DEADLINE}
+        self.b_pending.append(entry)
 
-    def head_write(self):
-        return next(
-            (txn for txn in self.write_order if txn.b_cycle is None and txn.rsp_due is None),
-            None,
-        )
+    def id_holder(self, awid):
+        """The outstanding write that holds an AWID: issued, neither applied nor timed out."""
+        for txn in self.write_order:
+            if txn.awid == awid and txn.rsp_cycle is None and txn.timeout_cycle is None:
+                return txn
+        return None
 
     def take_b(self, entry):
         bench = self.bench
         now = bench.cycle
-        if bench.quarantine(now) or self.write_stop_cycle is not None:
+        if bench.quarantine(now):
             bench.expect_event("late_response")
             return
-        head = self.head_write()
+        bid = entry["id"]
+        holder = self.id_holder(bid)
         armed = (
-            head is not None
-            and head.aw_cycle is not None
-            and head.wlast_cycle is not None
-            and max(head.aw_cycle, head.wlast_cycle) <= now
+            holder is not None
+            and holder.b_cycle is None
+            and holder.wlast_cycle is not None
+            and max(holder.aw_cycle, holder.wlast_cycle) < now
         )
-        if entry["id"] != 0 or not armed:
-            bench.expect_event("contract_violation")
+        if armed:
+            oldest = next(txn for txn in self.write_order if txn.b_cycle is None and txn.timeout_cycle is None)
+            if holder is not oldest:
+                self.b_out_of_order += 1
+            holder.b_cycle = now
+            holder.b_resp = entry["resp"]
+            if entry["resp"] == SLVERR:
+                bench.expect_event("write_slverr")
+            if entry["resp"] == DECERR:
+                bench.expect_event("write_decerr")
             return
-        if entry.get("txn") is not None and entry["txn"] is not head:
-            bench.fail("shim response order broken")
-        head.b_cycle = now
-        head.b_resp = entry["resp"]
-        if entry["resp"] == SLVERR:
-            bench.expect_event("write_slverr")
-        if entry["resp"] == DECERR:
-            bench.expect_event("write_decerr")
+        if holder is None and bid in self.late_owed:
+            self.late_owed.discard(bid)
+            bench.expect_event("late_response")
+            return
+        bench.expect_event("contract_violation")
 
     def expire_writes(self):
-        """Time out the oldest write when its B is past the deadline."""
+        """Time out every write whose B is past its own deadline."""
         bench = self.bench
-        if bench.in_reset or self.write_stop_cycle is not None:
+        if bench.in_reset:
             return
-        head = self.head_write()
-        if head is None or head.aw_cycle is None or head.wlast_cycle is None:
-            return
-        armed = max(head.aw_cycle, head.wlast_cycle)
-        if bench.cycle < armed + WRITE_LAST_ALLOWED:
-            return
-        head.rsp_due = bench.cycle + 2
-        self.write_stop_cycle = bench.cycle + 1
-        bench.writer.stop_cycle = bench.cycle + 2
-        bench.expect_event("write_timeout")
-        self.b_queue.clear()
-        bench.log.info("write %d timed out, writes stop", head.serial)
-
-    def check_write_stop(self, sample):
-        """After a write time-out, only writes already begun on AW or W may go on."""
-        bench = self.bench
-        aw_txn = next((item for item in self.write_order if item.aw_cycle is None), None)
-        w_txn = next((item for item in self.write_order if item.wlast_cycle is None), None)
-        stopped = self.write_stop_cycle is not None and bench.cycle > self.write_stop_cycle
-        for channel, valid, txn in (("aw", sample["awvalid"], aw_txn), ("w", sample["wvalid"], w_txn)):
-            if not valid or txn is None:
+        for txn in self.write_order:
+            if txn.aw_cycle is None or txn.wlast_cycle is None:
                 continue
-            if stopped and not (txn.aw_shown or txn.w_shown):
-                bench.fail(f"{channel.upper()} of write {txn.serial} issued after a write time-out")
-        if sample["awvalid"] and aw_txn is not None:
-            aw_txn.aw_shown = True
-        if sample["wvalid"] and w_txn is not None:
-            w_txn.w_shown = True
+            if txn.b_cycle is not None or txn.timeout_cycle is not None:
+                continue
+            armed = max(txn.aw_cycle, txn.wlast_cycle)
+            if bench.cycle < armed + WRITE_LAST_ALLOWED:
+                continue
+            txn.timeout_cycle = bench.cycle + 1
+            self.timeouts.append(txn)
+            self.late_owed.add(txn.awid)
+            bench.expect_event("write_timeout")
+            if self.write_stop_cycle is None:
+                self.write_stop_cycle = bench.cycle + 1
+                bench.writer.stop_cycle = bench.cycle + 2
+                bench.log.info("write %d timed out, new writes stop", txn.serial)
+            else:
+                bench.log.info("write %d timed out", txn.serial)
 
     def check_pairs(self):
         """Every write issued on either channel completes on both."""
@@ -1552,7 +1578,9 @@ async def unknown_ids_and_stray_responses(dut):
         count = bench.rng.randint(1, bench.b + 1)
         bench.shim.inject_r(rid, bench.shim.random_beats(count, count - 1), bench.cycle + 1)
         if round_index % 3 == 0:
-            bench.shim.inject_b(bench.rng.randint(1, READ_IDS - 1), OKAY, bench.cycle + 1)
+            held = {txn.awid for txn in bench.writer.txns if txn.rsp_cycle is None and txn.awid is not None}
+            free = [bid for bid in range(WRITE_RECORDS) if bid not in held]
+            bench.shim.inject_b(bench.rng.choice(free), OKAY, bench.cycle + 1)
     await bench.drain()
     for _ in range(3):
         bench.shim.inject_b(0, OKAY, bench.cycle + 1)
@@ -1646,7 +1674,7 @@ async def full_rate_outstanding(dut):
 
 @cocotb.test()
 async def write_response_timeout(dut):
-    """A missing B times out its write, answers the rest, and stops further writes."""
+    """A missing B times out its write and stops new writes; every write taken still completes."""
     bench = await setup(dut, "godwit-timeout", 0)
     bench.writer.cmd_idle_chance = 0.0
     bench.writer.min_gap = bench.b
@@ -1665,31 +1693,120 @@ async def write_response_timeout(dut):
     await bench.run(armed + WRITE_LAST_ALLOWED - 40 - bench.cycle)
     bench.shim.aw_stall_chance = 1.0
     await bench.run_until(lambda: bench.writer.stop_cycle is not None, 100, "the write time-out")
+    bench.shim.aw_stall_chance = 0.1
     bench.writer.pending.clear()
     await bench.run(3)
     page, block = bench.new_position()
     bench.writer.add(bench.random_queue(), page, block)
-    bench.shim.inject_b(0, OKAY, bench.cycle + 20)
+
+    # The first B with the timed-out ID is late, a second one breaks the contract
+    bench.log.info("sending two B with the timed-out AWID %d", dropped.awid)
+    bench.shim.inject_b(dropped.awid, OKAY, bench.cycle + 20)
+    bench.shim.inject_b(dropped.awid, OKAY, bench.cycle + 30)
     await bench.run(200)
     if bench.writer.pending or bench.writer.cmd is None:
         bench.fail("the command offered after the time-out was not held off")
     bench.writer.cmd = None
     bench.writer.idle_inputs()
     await bench.drain()
-    if dropped.rsp_due is None:
-        bench.fail("the dropped write was not the one timed out")
-    answered = [txn for txn in bench.writer.txns if txn.b_cycle is None]
-    unsent = [txn for txn in bench.writer.txns if txn.aw_cycle is None]
-    finished = [txn for txn in answered if txn.aw_cycle is not None and txn.aw_cycle > dropped.rsp_due]
+
+    taken = list(bench.writer.txns)
+    sent_after = [txn for txn in taken if txn.aw_cycle is not None and txn.aw_cycle > dropped.timeout_cycle]
+    unsent = [txn for txn in taken if txn.aw_cycle is None or txn.wlast_cycle is None]
+    unanswered = [txn for txn in taken if txn.b_cycle is None and txn is not dropped]
     bench.log.info(
-        "%d writes answered by time-out, %d finished on the bus after it, %d never issued",
-        len(answered),
-        len(finished),
+        "%d writes taken, %d sent on AW after the time-out, %d unsent, %d unanswered",
+        len(taken),
+        len(sent_after),
         len(unsent),
+        len(unanswered),
     )
-    if not unsent:
-        bench.fail("no accepted write was left unissued at the time-out")
+    if bench.shim.timeouts != [dropped]:
+        bench.fail(f"writes timed out: {[txn.serial for txn in bench.shim.timeouts]}, expected {dropped.serial}")
+    if unsent or unanswered:
+        bench.fail("a write taken before the time-out was not sent or not matched to its B")
+    if not sent_after:
+        bench.fail("no write taken before the time-out was left to send after it")
     bench.finish()
+    if bench.seen_events["late_response"] != 1 or bench.seen_events["contract_violation"] != 1:
+        bench.fail("the two B with the timed-out AWID were not counted late and violating")
+
+
+@cocotb.test()
+async def write_timeouts_per_write(dut):
+    """Each write times out at its own deadline, also after the first time-out, and a B at the deadline counts."""
+    bench = await setup(dut, "curlew-deadlines", 2)
+    bench.writer.cmd_idle_chance = 0.0
+    bench.writer.min_gap = 3
+    bench.shim.b_latency = (1, 20)
+    plans = {
+        3: {"latency": WRITE_LAST_ALLOWED},
+        5: {"drop": True},
+        6: {"drop": True},
+        9: {"latency": WRITE_LAST_ALLOWED + 1},
+        12: {"latency": WRITE_LAST_ALLOWED},
+        14: {"drop": True},
+        15: {"latency": WRITE_LAST_ALLOWED + 1, "resp": DECERR},
+    }
+    txns = []
+    for index in range(24):
+        page, block = bench.new_position()
+        txns.append(bench.writer.add(bench.random_queue(), page, block, plans.get(index)))
+    await bench.run_until(lambda: bench.writer.stop_cycle is not None, 1000, "the first write time-out")
+    bench.writer.pending.clear()
+    await bench.drain()
+
+    taken = list(bench.writer.txns)
+    expected = [
+        txn
+        for index, txn in enumerate(txns)
+        if txn in taken and (plans.get(index, {}).get("drop") or plans.get(index, {}).get("latency") == WRITE_LAST_ALLOWED + 1)
+    ]
+    in_time = [txn for index, txn in enumerate(txns) if txn in taken and plans.get(index, {}).get("latency") == WRITE_LAST_ALLOWED]
+    bench.log.info(
+        "%d writes taken, timed out: %s, answered at the deadline: %s",
+        len(taken),
+        [txn.serial for txn in bench.shim.timeouts],
+        [txn.serial for txn in in_time if txn.b_cycle is not None],
+    )
+    if bench.shim.timeouts != expected:
+        bench.fail(f"writes timed out: {[txn.serial for txn in bench.shim.timeouts]}, expected {[txn.serial for txn in expected]}")
+    if len(expected) < 2:
+        bench.fail("fewer than two writes were taken before the first time-out")
+    if not any(txn.b_cycle == max(txn.aw_cycle, txn.wlast_cycle) + WRITE_LAST_ALLOWED for txn in in_time):
+        bench.fail("no B was taken exactly at the last cycle of its deadline")
+    bench.finish()
+
+
+@cocotb.test()
+async def write_responses_out_of_order(dut):
+    """B returns in any order across AWIDs; a B in the cycle of its own last W beat is a violation."""
+    bench = await setup(dut, "avocet-reorder", 0)
+    bench.shim.b_latency = (1, WRITE_DEADLINE - 4)
+    bench.shim.b_error_chance = 0.2
+    bench.shim.b_with_wlast = 3
+    bench.writer.cmd_idle_chance = 0.05
+    bench.writer.beat_idle_chance = 0.0
+    for _ in range(120):
+        page, block = bench.new_position()
+        bench.writer.add(bench.random_queue(), page, block)
+    await bench.drain(6000)
+    bench.finish()
+    ids = Counter(txn.awid for txn in bench.writer.txns)
+    bench.log.info(
+        "%d B out of order, %d AWIDs used, at most %d writes outstanding",
+        bench.shim.b_out_of_order,
+        len(ids),
+        bench.writer.max_outstanding,
+    )
+    if bench.shim.b_out_of_order < 20:
+        bench.fail("too few responses returned out of order")
+    if bench.shim.b_with_wlast:
+        bench.fail("the B planned with a last W beat were not all sent")
+    if bench.seen_events["contract_violation"] != 3:
+        bench.fail("a B in the cycle of its last W beat was not counted as a violation")
+    if bench.shim.timeouts:
+        bench.fail("a write timed out with every B inside its deadline")
 
 
 @cocotb.test()
