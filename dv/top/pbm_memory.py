@@ -55,6 +55,7 @@ class ShimConfig:
     write_order: str = field(default_factory=lambda: os.environ.get("PBM_WRITE_ORDER", "in order"))
     late_b_at: tuple = ()
     late_b_delay: int = LATE_B_DELAY
+    early_b_at: tuple = ()
 
 
 def queue_of(data):
@@ -343,6 +344,7 @@ class DramShim:
         self.last_in_order = None
         self.answered_index = 0
         self.stray_b = []
+        self.early_b = []
         self.write_count_total = 0
         self.writes_completed = 0
         self.write_latency_step = 0
@@ -376,7 +378,7 @@ class DramShim:
              "read_error_bursts", "write_slverr", "write_decerr", "dropped_bursts",
              "short_bursts", "unknown_ids", "late_beats", "late_bursts", "late_b",
              "reordered_bursts", "write_beats", "dropped_b", "long_bursts", "delayed_b",
-             "reordered_b"), 0)
+             "reordered_b", "early_b", "early_b_missed"), 0)
 
     def configure(self, mode, dram_base=None, page_limit=None):
         self.mode = mode
@@ -549,6 +551,8 @@ class DramShim:
         record = WriteRecord(burst_id, address, int(aw.awlen) + 1, place, now)
         self.write_ids[burst_id] = record
         self.write_addresses.append(record)
+        if self.write_count_total in self.config.early_b_at:
+            self.early_b.append(record)
 
     def on_write_beat(self, now, w):
         data = int(w.wdata)
@@ -684,7 +688,8 @@ class DramShim:
                     and (not self.monitors or release is None or now - release > 2 * RESET_QUIET_CYCLES)
                     and not self.write_beats and self.ar_sink.empty() and self.aw_sink.empty()
                     and self.w_sink.empty() and not self.config.unknown_id_at
-                    and not self.config.unknown_b_at and not self.late_bursts):
+                    and not self.config.unknown_b_at and not self.late_bursts
+                    and not self.early_b):
                 await First(self.ar_sink.active_event.wait(), self.aw_sink.active_event.wait(),
                             self.w_sink.active_event.wait(), FallingEdge(self.reset))
                 await ReadWrite()
@@ -719,6 +724,8 @@ class DramShim:
         if self.responses and self.responses[0].target <= sample:
             b_sent = True
             self.send_response(self.responses.pop(0), sample)
+        if self.early_b and not b_sent:
+            b_sent = self.send_early(self.early_b.pop(0), sample)
         due = [c for c in self.config.unknown_b_at if c <= sample]
         stray = self.free_write_id(sample) if due and not b_sent else None
         if stray is not None:
@@ -740,6 +747,21 @@ class DramShim:
         self.stray_b.append((sample, burst_id, held))
         self.counts["unknown_ids"] += 1
         self.b_source.send_nowait(self.BTransaction(bid=burst_id, bresp=RESP_OKAY))
+
+    def send_early(self, record, sample):
+        """Push a B with the ID of a write whose last W beat is still to come, if it is."""
+        remaining = 0
+        if record in self.write_addresses:
+            remaining = record.beats
+            if self.write_addresses[0] is record:
+                remaining -= len(self.write_burst)
+        if remaining <= PUSH_AHEAD:
+            self.counts["early_b_missed"] += 1
+            return False
+        self.counts["early_b"] += 1
+        self.counts["unknown_ids"] += 1
+        self.b_source.send_nowait(self.BTransaction(bid=record.id, bresp=RESP_OKAY))
+        return True
 
     def send_response(self, record, sample):
         """Push the B of one write; a B after the write's time-out goes as OKAY and counts late."""
@@ -864,6 +886,7 @@ class DramShim:
         self.applied_until = None
         self.last_in_order = None
         self.answered_index = 0
+        self.early_b = []
         self.new_counts()
 
     def leave_reset(self, now):

@@ -46,6 +46,7 @@ SCRIPTED_EVENTS = ("CELLS_ACCEPTED", "CELLS_DEPARTED", "DROP_INVALID", "DROP_FLU
 WATCHED = ("DROP_TAIL_OVERFLOW", "DROP_BUFFER_FULL", "HEAD_MISSES")
 
 STRAY_RESPONSES = 3
+EARLY_TRIES = 4
 BLOCK_QUEUES = {"write error": 20, "read error": 21, "read time-out": 22, "write time-out": 23}
 FLUSHED_QUEUE = 7
 MISS_QUEUE = 5
@@ -123,12 +124,9 @@ def write_timeout_cycle(handshake):
 
 
 def read_timeout_window(address):
-    """Testbench counts of the first and last cycle in which the time-out of a read
-    whose AR was in cycle address of the port record may show. The last beat is
-    due in cycles address + 1 to address + 128, and the burst times out 16 cycles
-    later, in cycle address + 145. One cycle earlier is taken too, since the
-    specification does not say whether the 16 cycles include the one that ends
-    them."""
+    """Testbench counts of the cycles in which the time-out of a read whose AR was
+    in cycle address of the port record may show. The specification does not say
+    whether its 16 cycles include the one that ends them, so both are taken."""
     shown = address + READ_LATENCY_MAX + TIMEOUT_GRACE + 1 + 1
     return shown - 1, shown
 
@@ -838,10 +836,11 @@ async def status_write_deadline_edge(dut):
 @cocotb.test()
 async def status_stray_write_response(dut):
     """B transfers with an ID that no outstanding or timed-out write holds, sent
-    while writes are outstanding under traffic in mode 0. Each is counted in
-    CONTRACT_VIOLATIONS, the first raises irq_o with bit 3 alone enabled in the
-    second to fourth cycle after its handshake, no other ERROR_STATUS bit is
-    set, and every cell leaves intact."""
+    while writes are outstanding under traffic in mode 0, and one B with the ID
+    of a write before its last W beat. Each is counted in CONTRACT_VIOLATIONS,
+    the first raises irq_o with bit 3 alone enabled in the second to fourth
+    cycle after its handshake, no other ERROR_STATUS bit is set, and every cell
+    leaves intact."""
     env = PbmEnv(dut, seed_name("status-stray-write-response", "juniper"), mode=0,
                  shim=ShimConfig(write_order="reorder"))
     await env.start()
@@ -862,6 +861,14 @@ async def status_stray_write_response(dut):
             record.busy(env.sim_cycle() + 8) for record in shim.write_ids.values()))
         shim.config.unknown_b_at = (env.sim_cycle() + 2,)
         await wait_for(env, "the stray B", lambda: not shim.config.unknown_b_at)
+
+    # A B with the ID of a write whose last W beat is still to come
+    for _ in range(EARLY_TRIES):
+        if shim.counts["early_b"]:
+            break
+        shim.config.early_b_at = (shim.write_count_total + 1,)
+        await wait_for(env, "the early B", lambda: not shim.early_b
+                       and shim.write_count_total >= shim.config.early_b_at[0])
     while not traffic.arrivals_done(env.cycle):
         await env.wait_cycles(100)
     await env.drain()
@@ -872,6 +879,11 @@ async def status_stray_write_response(dut):
     if len(strays) != STRAY_RESPONSES or not all(held for _, _, held in strays):
         env.problem(env.cycle, None, f"{STRAY_RESPONSES} stray B, each while writes are "
                     "outstanding", f"{strays}")
+    env.log.info(f"[{env.seed}] early B sent {shim.counts['early_b']}, not sent because the W "
+                 f"beats were too far on {shim.counts['early_b_missed']}")
+    if shim.counts["early_b"] != 1:
+        env.problem(env.cycle, None, "1 B before its write's last W beat",
+                    f"{shim.counts['early_b']}")
     first = None
     if strays:
         first = Responses.first(responses.writes, strays[0][0] - 4,
