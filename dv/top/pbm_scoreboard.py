@@ -63,9 +63,10 @@ class Scoreboard:
         self.poisoned_outputs = 0
 
     def expected_poison(self, cell):
+        """True or False, or None where the specification allows either status."""
         if self.poison_oracle is None:
             return False
-        return bool(self.poison_oracle(cell))
+        return self.poison_oracle(cell)
 
     def output_valid(self, cycle):
         entry = self.model.peek_expected()
@@ -115,8 +116,12 @@ class Scoreboard:
         if dest != entry.queue:
             self.fail("queue", cycle, entry.queue, f"TDEST {entry.queue}", f"TDEST {dest}", entry.index)
         want = entry.status
-        if want == STATUS_OK and self.expected_poison(entry.cell):
-            want = STATUS_POISONED
+        if want == STATUS_OK:
+            poison = self.expected_poison(entry.cell)
+            if poison is None:
+                want = STATUS_POISONED if status == STATUS_POISONED else STATUS_OK
+            elif poison:
+                want = STATUS_POISONED
         if status in self.status_counts:
             self.status_counts[status] += 1
         if status != want:
