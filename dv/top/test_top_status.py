@@ -40,12 +40,14 @@ COUNTER_MASK = 0xFFFF_FFFF
 SCRIPTED_EVENTS = ("CELLS_ACCEPTED", "CELLS_DEPARTED", "DROP_INVALID", "DROP_FLUSHING",
                    "REQUESTS_ACCEPTED", "REFUSED_EMPTY", "REFUSED_INVALID", "REFUSED_FLUSHED",
                    "CONTRACT_VIOLATIONS", "LATE_RESPONSES", "FLUSHES", "MODE_REFUSED",
-                   "READ_TIMEOUTS")
+                   "READ_TIMEOUTS", "WRITE_TIMEOUTS")
 
 # Counters that the environment polls for losses, and that the wrap test leaves at zero
 WATCHED = ("DROP_TAIL_OVERFLOW", "DROP_BUFFER_FULL", "HEAD_MISSES")
 
 STRAY_RESPONSES = 3
+# The run makes about 165 writes, and no write is taken after this one times out
+WRAP_DROPPED_WRITE = 120
 EARLY_TRIES = 4
 BLOCK_QUEUES = {"write error": 20, "read error": 21, "read time-out": 22, "write time-out": 23}
 FLUSHED_QUEUE = 7
@@ -608,12 +610,12 @@ async def status_counters_wrap(dut):
     it to zero. Every counter is then compared with the model's count less one,
     or with the preset where the run has no such event. The three loss counters
     that the environment polls stay at zero. A read is dropped and another
-    comes after its time-out. No write response is dropped, since the blocks
-    picked after a write time-out are not kept apart in mode 2 (see
-    status_write_timeout_under_traffic)."""
+    comes after its time-out, and the response of a late write is dropped, after
+    which the cells leave from SRAM."""
     # Write responses well inside their bound, so that a B pushed between them stays on time
     config = ShimConfig(read_error_beat_rate=0.02, write_error_rate=0.05, drop_burst_at=(3,),
-                        late_burst_at=(6,), write_latency=WRITE_RESPONSE_MAX // 2)
+                        late_burst_at=(6,), write_latency=WRITE_RESPONSE_MAX // 2,
+                        drop_b_at=(WRAP_DROPPED_WRITE,))
     env = PbmEnv(dut, seed_name("status-counters-wrap", "juniper"), mode=0, shim=config)
     await env.start()
     await env.set_mode(2)
