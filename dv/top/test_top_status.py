@@ -694,8 +694,10 @@ async def write_timeout_under_traffic(dut, name, mode, late=False):
     at its own deadline, takes no new write from then on, gives every accepted
     AW its W beats, and matches every other B to its own write by ID. Each cell
     leaves poisoned exactly when its block was read back and it or an earlier
-    block of its page failed."""
-    env = PbmEnv(dut, seed_name(name, "juniper"), mode=0, shim=ShimConfig())
+    block of its page failed. The late runs take the responses in any order
+    across IDs."""
+    order = "reorder" if late else "in order"
+    env = PbmEnv(dut, seed_name(name, "juniper"), mode=0, shim=ShimConfig(write_order=order))
     await env.start()
     responses = Responses(env)
     if mode:
@@ -777,8 +779,9 @@ async def status_write_timeout_under_traffic_mode0(dut):
 
 @cocotb.test()
 async def status_write_late_response_under_traffic(dut):
-    """A write response sent 89 cycles after its write, under traffic in mode 2:
-    one write time-out, exactly one late response and no contract violation."""
+    """A write response sent 89 cycles after its write, under traffic in mode 2
+    with responses in any order: one write time-out, exactly one late response
+    and no contract violation."""
     await write_timeout_under_traffic(dut, "status-write-late-response", 2, late=True)
 
 
