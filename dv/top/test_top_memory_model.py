@@ -176,8 +176,9 @@ async def memory_model_write_reorder(dut):
 
 @cocotb.test()
 async def memory_model_write_faults(dut):
-    """A dropped B never comes, a delayed B comes after the write's time-out, and
-    the stray ID is one that no outstanding or timed-out write holds."""
+    """A dropped B never comes, a delayed B comes after the write's time-out, the
+    stray ID is one that no outstanding or timed-out write holds, and a read of a
+    block before the time-out of an earlier write is flagged."""
     rng, mode, shim, master = await start(dut, ShimConfig(drop_b_at=(2,), late_b_at=(4,)),
                                           "memory-write-faults-ash")
     ports = WritePorts(dut)
@@ -186,6 +187,7 @@ async def memory_model_write_faults(dut):
     stray = shim.free_write_id(shim.cycle())
     dut._log.info(f"write faults: IDs held {sorted(held)}, stray ID {stray}")
     assert stray is not None and stray not in held
+    await master.read(dram_address(0, mode, 8, 2), mode.block_bytes, arid=9)
     for _ in range(WRITE_TIME_LIMIT + 40):
         await RisingEdge(dut.clk)
     latencies = dict(ports.latencies())
@@ -197,4 +199,6 @@ async def memory_model_write_faults(dut):
     assert shim.counts["dropped_b"] == 2 and shim.counts["late_b"] == 1
     assert {1, 3} <= shim.timed_out_ids
     assert shim.free_write_id(shim.cycle()) not in {1, 3}
-    assert not shim.violations, shim.violations
+    texts = [text for _, text in shim.violations]
+    dut._log.info(f"write faults: violations {texts}")
+    assert len(texts) == 1 and "before the responses up to its write settled" in texts[0]
