@@ -283,7 +283,7 @@ shows on the ports in cycle t + 81. The write then counts as failed with
 SLVERR, which poisons its page from its block on unless the block was
 claimed (see Errors and faults). It is counted by ``WRITE_TIMEOUTS`` and
 ``ERROR_STATUS`` bit 5 only, not as a write error. From the time-out on, no
-new write is taken.
+new write is taken, so no AWID is used again until reset.
 Every write already taken is still sent on AW and W, and is matched to its
 own response or times out at its own deadline. The cells of a block that is
 never sent leave from the tail SRAM with status ok.

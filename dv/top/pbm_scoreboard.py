@@ -63,7 +63,7 @@ class Scoreboard:
         self.poisoned_outputs = 0
 
     def expected_poison(self, cell):
-        """True or False, or None where the specification allows either status."""
+        """True where the specification makes the cell leave poisoned."""
         if self.poison_oracle is None:
             return False
         return self.poison_oracle(cell)
@@ -117,10 +117,7 @@ class Scoreboard:
             self.fail("queue", cycle, entry.queue, f"TDEST {entry.queue}", f"TDEST {dest}", entry.index)
         want = entry.status
         if want == STATUS_OK:
-            poison = self.expected_poison(entry.cell)
-            if poison is None:
-                want = STATUS_POISONED if status == STATUS_POISONED else STATUS_OK
-            elif poison:
+            if self.expected_poison(entry.cell):
                 want = STATUS_POISONED
         if status in self.status_counts:
             self.status_counts[status] += 1

@@ -313,24 +313,6 @@ def test_scoreboard_poisoned_payload():
     assert scoreboard.failures[0].index == third.index
 
 
-def test_scoreboard_either_status():
-    model = PbmModel(2)
-    scoreboard = Scoreboard(model, poison_oracle=lambda cell: None)
-    for cycle in range(3):
-        model.accept_cell(cycle, 1, 5 + cycle, 77 + cycle)
-    for cycle in range(4, 7):
-        model.step(cycle, 1)
-    cycle = 7
-    while model.expected[-1].exit_cycle is None:
-        cycle += 1
-        model.step(cycle)
-    first, second, third = model.expected
-    scoreboard.output_transfer(first.exit_cycle + 4, 77, 1, output_user(STATUS_OK, 5))
-    scoreboard.output_transfer(second.exit_cycle + 4, 0, 1, output_user(STATUS_POISONED, 0))
-    scoreboard.output_transfer(third.exit_cycle + 4, 0, 1, output_user(STATUS_EMPTY, 0))
-    assert [f.kind for f in scoreboard.failures] == ["status"]
-
-
 def test_tail_room_drops_as_buffer_full():
     model = PbmModel(0)
     model.tail_room = 2
