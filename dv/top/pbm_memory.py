@@ -545,6 +545,10 @@ class DramShim:
             if burst.address == address:
                 self.checker.violation(now, f"AW to 0x{address:x} while read id {burst.id} of that "
                                        "block is still returning beats")
+        for other in self.write_ids.values():
+            if other.address == address and other.busy(now):
+                self.checker.violation(now, f"AW to 0x{address:x} while the write id {other.id} of "
+                                       f"that block from cycle {other.aw_cycle} has no response yet")
         outstanding = sum(1 for record in self.write_ids.values() if record.busy(now))
         if outstanding >= MAX_WRITES_OUTSTANDING:
             self.checker.violation(now, f"more than {MAX_WRITES_OUTSTANDING} writes outstanding")
