@@ -19,7 +19,8 @@ STRB_ALL = (1 << CELL_BYTES) - 1
 # Responses are pushed to the channel source two edges before the DUT samples them
 PUSH_AHEAD = 2
 
-# Cycles of read reserve kept once bursts queue up, so that reads bunched later still fit
+# Cycles of read reserve kept once bursts queue up, so that reads bunched later still fit.
+# The max setting keeps none, so that it returns each burst as late as the contract allows.
 RESERVE_MIN = 64
 
 # A late burst starts this long after its read time-out, 16 cycles past the deadline
@@ -87,7 +88,10 @@ class ReadScheduler:
 
     Each burst aims at its own target cycle for the last beat. Beats of one
     ID leave in order. A burst is sent early only when waiting would make an
-    earliest-deadline-first schedule miss a deadline.
+    earliest-deadline-first schedule miss a deadline less the margin. With a
+    margin of zero and every target at the deadline, this is the latest
+    schedule of the bursts known so far, the one built backwards from the
+    deadlines with the earliest deadline placed last.
     """
 
     def __init__(self, interleave=False, rng=None, margin=0):
@@ -322,7 +326,9 @@ class DramShim:
         self.page_poison = PagePoison()
         self.checker = ContractChecker(mode, dram_base, page_limit)
         self.mode = mode
-        self.reads = ReadScheduler(self.config.interleave, rng, margin=RESERVE_MIN)
+        self.latest = self.config.read_latency == "max"
+        self.reads = ReadScheduler(self.config.interleave, rng,
+                                   margin=0 if self.latest else RESERVE_MIN)
         self.read_ids = {}
         self.read_sequence = 0
         self.write_addresses = deque()
@@ -370,7 +376,8 @@ class DramShim:
     def configure(self, mode, dram_base=None, page_limit=None):
         self.mode = mode
         self.checker.mode = mode
-        self.reads.margin = max(self.reads.margin, RESERVE_MIN)
+        if not self.latest:
+            self.reads.margin = max(self.reads.margin, RESERVE_MIN)
         if dram_base is not None:
             self.checker.dram_base = dram_base
         if page_limit is not None:
@@ -516,7 +523,8 @@ class DramShim:
         self.eager_free = start + beats
         # Grow the scheduler's reserve with the worst queueing the manager has caused so far
         self.eager_queueing = max(self.eager_queueing, start - now - PUSH_AHEAD)
-        self.reads.margin = max(self.reads.margin, self.eager_queueing + 2 * beats)
+        if not self.latest:
+            self.reads.margin = max(self.reads.margin, self.eager_queueing + 2 * beats)
         excess = start + beats - 1 - (now + READ_LATENCY_MAX)
         if excess > self.read_excess:
             self.read_excess = excess

@@ -99,3 +99,99 @@ async def memory_model_flags_contract_breaks(dut):
     assert any("LEN 15" in text for text in texts)
     assert any("is not a block" in text for text in texts)
     assert PUSH_AHEAD == 2
+
+
+class ReadTimes:
+    """AR handshakes and last R beats seen on the bus, counted in clock edges."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.arrivals = []
+        self.open = {}
+        self.finish = {}
+        self.task = cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        cycle = 0
+        while True:
+            await edge
+            cycle += 1
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                index = len(self.arrivals)
+                self.arrivals.append(cycle)
+                self.open.setdefault(int(dut.m_axi_arid.value), []).append(index)
+            if (int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
+                    and int(dut.m_axi_rlast.value)):
+                self.finish[self.open[int(dut.m_axi_rid.value)].pop(0)] = cycle
+
+
+def latest_schedule(arrivals, beats):
+    """Last-beat cycle of each burst on the latest one-beat-per-cycle schedule that
+    meets every deadline, built backwards from the last deadline."""
+    ends = [0] * len(arrivals)
+    following = None
+    for index in sorted(range(len(arrivals)), key=lambda i: arrivals[i], reverse=True):
+        deadline = arrivals[index] + READ_LATENCY_MAX
+        ends[index] = deadline if following is None else min(deadline, following - beats)
+        following = ends[index]
+    return ends
+
+
+async def read_pattern(dut, seed, gaps):
+    """Read one written block per gap, each gap in cycles after the previous read."""
+    rng, mode, shim, master = await start(dut, ShimConfig(read_latency="max"), seed)
+    blocks = await write_blocks(master, rng, mode, len(gaps))
+    times = ReadTimes(dut)
+
+    async def read_one(index, address):
+        result = await master.read(address, mode.block_bytes, arid=index % 32)
+        assert result.data == blocks[address][0], f"data of block 0x{address:x}"
+
+    tasks = []
+    for index, (address, gap) in enumerate(zip(blocks, gaps)):
+        for _ in range(gap):
+            await RisingEdge(dut.clk)
+        tasks.append(cocotb.start_soon(read_one(index, address)))
+    for task in tasks:
+        await task
+    times.task.cancel()
+
+    # Compare every burst with the latest schedule
+    arrivals = times.arrivals
+    assert len(arrivals) == len(gaps) == len(times.finish), "a read was not seen on the bus"
+    expected = latest_schedule(arrivals, mode.block)
+    assert all(end - mode.block + 1 >= arrival + PUSH_AHEAD
+               for end, arrival in zip(expected, arrivals)), "no memory can meet these reads"
+    latencies = [times.finish[index] - arrivals[index] for index in range(len(arrivals))]
+    at_limit = sum(latency == READ_LATENCY_MAX for latency in latencies)
+    spacing = [later - earlier for earlier, later in zip(arrivals, arrivals[1:])]
+    dut._log.info(f"{seed}: {len(arrivals)} reads, AR spacing {min(spacing)} to {max(spacing)} "
+                  f"cycles, last beat {min(latencies)} to {max(latencies)} cycles after ARVALID, "
+                  f"{at_limit} at exactly {READ_LATENCY_MAX} ({at_limit / len(latencies):.0%})")
+    assert max(latencies) <= READ_LATENCY_MAX, f"last beats at {latencies}"
+    late = [(index, times.finish[index], expected[index]) for index in range(len(arrivals))
+            if times.finish[index] != expected[index]]
+    assert not late, f"(read, last beat, latest schedule) differ: {late[:8]}"
+    assert not shim.violations, shim.violations
+    assert not shim.reads.missed
+    return at_limit, len(latencies), min(spacing)
+
+
+@cocotb.test()
+async def memory_model_latest_spaced(dut):
+    """Reads spaced at least b cycles apart, up to 16 outstanding: every last beat at exactly 128."""
+    rng = random.Random("memory-latest-spaced-hazel")
+    gaps = [rng.randint(8, 14) for _ in range(48)]
+    at_limit, reads, closest = await read_pattern(dut, "memory-latest-spaced-hazel", gaps)
+    assert closest >= 8, f"reads came {closest} cycles apart, closer than b"
+    assert at_limit == reads, f"{at_limit} of {reads} reads at {READ_LATENCY_MAX}"
+
+
+@cocotb.test()
+async def memory_model_latest_bunched(dut):
+    """Reads bunched closer than b cycles: every last beat within 128 and on the latest schedule."""
+    rng = random.Random("memory-latest-bunched-larch")
+    gaps = [1] * 12 + [rng.randint(10, 16) for _ in range(16)] + [40] + [1] * 6
+    await read_pattern(dut, "memory-latest-bunched-larch", gaps)
