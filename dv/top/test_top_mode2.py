@@ -37,9 +37,11 @@ def check_short_delay(env):
 
 def report_memory(env):
     shim = env.shim
-    env.log.info(f"[{env.seed}] read bursts {shim.counts['read_bursts']}, write bursts "
+    reads = shim.counts["read_bursts"]
+    env.log.info(f"[{env.seed}] read bursts {reads}, write bursts "
                  f"{shim.counts['write_bursts']}, longest read {shim.read_latency_max} cycles, "
-                 f"{shim.reads_at_limit} reads at {READ_LATENCY_MAX}")
+                 f"{shim.reads_at_limit} reads at {READ_LATENCY_MAX} "
+                 f"({shim.reads_at_limit / max(reads, 1):.1%})")
 
 
 class ReadIdWatch:
@@ -181,7 +183,7 @@ async def uc1_mode2_fill_drain(dut):
     await full_rate(dut, "uc1-mode2-fill-drain", FillDrain)
 
 
-# Use case 2: every cell through DRAM at the longest read latency
+# Use case 2: every cell through DRAM at the longest read latency and the stall limit
 async def short_delay(dut, name, pattern):
     watches = []
 
@@ -190,11 +192,15 @@ async def short_delay(dut, name, pattern):
 
     def before_end(env):
         check_short_delay(env)
-        report_memory(env)
         watches[0].report()
 
-    env = await run_case(dut, seed_name(name, "birch"), MODE, pattern, 30_000, fill=DEEP_FILL,
-                         shim=MAX_LATENCY, setup=setup, before_end=before_end)
+    try:
+        env = await run_case(dut, seed_name(name, "birch"), MODE, pattern, 30_000,
+                             fill=DEEP_FILL, shim=AT_LIMITS, setup=setup, before_end=before_end)
+    finally:
+        # Report the reads of a run stopped by its failures as well
+        if watches:
+            report_memory(watches[0].env)
     require_reads(env, 1_000)
 
 
