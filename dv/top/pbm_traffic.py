@@ -414,3 +414,59 @@ class Directed:
         if any(at >= cycle for at in self.arrivals) or any(at >= cycle for at in self.departures):
             return False
         return self.background is None or (self.stop_cycle is not None and cycle >= self.stop_cycle)
+
+
+class BackToBack(Pattern):
+    """Requests in every cycle for stretches of up to a given length, idle between.
+
+    Half of the stretches are full length and the others at least a quarter of
+    it. After each stretch the requests pause for at least one cycle, and until
+    their share of the cycles since the start is back at rate_out. Arrivals
+    are uniform at rate_in. The figures cover the first `measured` cycles from
+    the first request.
+    """
+
+    name = "back-to-back"
+
+    def __init__(self, queues, rng, stretch, measured=None, **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.stretch = stretch
+        self.measured = measured
+        self.first = None
+        self.requests = 0
+        self.left = 0
+        self.resting = False
+        self.run_end = None
+        self.run_length = 0
+        self.longest = 0
+        self.stretches = 0
+        self.short_of_cells = 0
+        self.measured_requests = 0
+
+    def departure(self, cycle, available):
+        if self.first is None:
+            self.first = cycle
+        counted = self.measured is None or cycle - self.first < self.measured
+        if self.left == 0:
+            # Rest at least one cycle, and until the average is back at rate_out
+            if self.resting or self.requests > self.rate_out * (cycle - self.first):
+                self.resting = False
+                return None
+            if self.rng.random() < 0.5:
+                self.left = self.stretch
+            else:
+                self.left = self.rng.randint(self.stretch // 4, self.stretch)
+            self.stretches += counted
+        if not available.ready:
+            self.short_of_cells += counted
+            self.left = 0
+            return None
+        self.left -= 1
+        self.resting = self.left == 0
+        self.requests += 1
+        if counted:
+            self.measured_requests += 1
+            self.run_length = self.run_length + 1 if self.run_end == cycle - 1 else 1
+            self.run_end = cycle
+            self.longest = max(self.longest, self.run_length)
+        return self.pick_departure(available)
