@@ -20,7 +20,7 @@ STRB_ALL = (1 << CELL_BYTES) - 1
 PUSH_AHEAD = 2
 
 # Cycles of read reserve kept once bursts queue up, so that reads bunched later still fit.
-# The max setting keeps none, so that it returns each burst as late as the contract allows.
+# The max setting has no floor and keeps a reserve only once the manager's reads have queued.
 RESERVE_MIN = 64
 
 # A late burst starts this long after its read time-out, 16 cycles past the deadline
@@ -523,7 +523,12 @@ class DramShim:
         self.eager_free = start + beats
         # Grow the scheduler's reserve with the worst queueing the manager has caused so far
         self.eager_queueing = max(self.eager_queueing, start - now - PUSH_AHEAD)
-        if not self.latest:
+        # Keep the max setting on the latest schedule until reads queue in an eager memory.
+        # From then on keep the same reserve as the other settings, because a burst held
+        # back to its deadline misses it when a bunch of later reads arrives before it is sent.
+        if self.latest:
+            self.reads.margin = self.eager_queueing + 2 * beats if self.eager_queueing else 0
+        else:
             self.reads.margin = max(self.reads.margin, self.eager_queueing + 2 * beats)
         excess = start + beats - 1 - (now + READ_LATENCY_MAX)
         if excess > self.read_excess:
