@@ -523,9 +523,9 @@ class DramShim:
         self.eager_free = start + beats
         # Grow the scheduler's reserve with the worst queueing the manager has caused so far
         self.eager_queueing = max(self.eager_queueing, start - now - PUSH_AHEAD)
-        # Keep the max setting on the latest schedule until reads queue in an eager memory.
-        # From then on keep the same reserve as the other settings, because a burst held
-        # back to its deadline misses it when a bunch of later reads arrives before it is sent.
+        # Keep the max setting on the latest schedule until reads queue in an eager memory,
+        # and from then on keep that queueing plus two bursts in reserve. A burst held back
+        # to its deadline misses it when a bunch of later reads arrives before it is sent.
         if self.latest:
             self.reads.margin = self.eager_queueing + 2 * beats if self.eager_queueing else 0
         else:
