@@ -62,6 +62,8 @@ module pbm_mem_port
     output logic      read_cmd_ready_o,
     input  read_cmd_t read_cmd_i,
     output logic      read_id_available_o,
+    output id_count_t read_ids_free_o,
+    output logic      read_taken_o,
 
     output logic     landing_valid_o,
     output landing_t landing_o,
@@ -187,6 +189,8 @@ module pbm_mem_port
       .read_cmd_ready_o   (read_cmd_ready_o),
       .read_cmd_i         (read_cmd_i),
       .read_id_available_o(read_id_available_o),
+      .read_ids_free_o    (read_ids_free_o),
+      .read_taken_o       (read_taken_o),
       .landing_valid_o    (landing_valid_o),
       .landing_o          (landing_o),
       .read_retired_o     (read_retired_o),

@@ -51,6 +51,7 @@ package pbm_pkg;
   localparam int unsigned AXI_USER_BITS = TAG_BITS;
   localparam int unsigned AXI_ID_BITS = 5;
   localparam int unsigned READ_IDS = 1 << AXI_ID_BITS;
+  localparam int unsigned READ_ID_COUNT_BITS = AXI_ID_BITS + 1;
   localparam int unsigned WRITE_RECORDS = 32;
   localparam int unsigned WRITE_INDEX_BITS = $clog2(WRITE_RECORDS);
   localparam int unsigned READ_SEQ_BITS = 16;
@@ -74,6 +75,9 @@ package pbm_pkg;
   localparam int unsigned QUARANTINE_CYCLES = 129;
   localparam int unsigned READ_DEADLINE = 128;
   localparam int unsigned READ_DEADLINE_GRACE = 16;
+  // Shortest path from a low-latency decision launch to its read command
+  // at the read tracker: 3 tournament cycles and 10 from grant to command
+  localparam int unsigned READ_ID_LEAD = 13;
   localparam int unsigned WRITE_RESP_DEADLINE = 64;
   localparam int unsigned WRITE_RESP_GRACE = 16;
 
@@ -95,6 +99,7 @@ package pbm_pkg;
   typedef logic [CELL_BITS-1:0] cell_data_t;
   typedef logic [TAG_BITS-1:0] tag_t;
   typedef logic [AXI_ID_BITS-1:0] axi_id_t;
+  typedef logic [READ_ID_COUNT_BITS-1:0] id_count_t;
   typedef logic [READ_SEQ_BITS-1:0] read_seq_t;
   typedef logic [TIME_BASE_BITS-1:0] time_base_t;
   typedef logic [AXI_ADDR_BITS-1:0] axi_addr_t;
@@ -136,9 +141,11 @@ package pbm_pkg;
   localparam int unsigned DELAY_MODE2 = 132;
 
   // Low-latency head target: the MDQF deficit bound b(2 + ln Q) of 25 cells,
-  // one cell for the request event, b for the tournament lag and 7 for the
-  // grant-to-TVALID path beyond the request-to-cell delay, rounded up.
-  localparam int unsigned HEAD_TARGET_MODE2 = 40;
+  // one cell for the request event, b for the tournament lag, 7 for the
+  // grant-to-TVALID path beyond the request-to-cell delay, b for a decision
+  // that waits for a read token and 2 for back-to-back requests, rounded up
+  // to a multiple of b.
+  localparam int unsigned HEAD_TARGET_MODE2 = 44;
 
   // Most unwritten cells that partial blocks can hold, Q(b-1)
   localparam int unsigned PARTIAL_CELLS_MODE0 = 512 * 7;

@@ -33,6 +33,8 @@ module pbm_read_tracker
     output logic      read_cmd_ready_o,
     input  read_cmd_t read_cmd_i,
     output logic      read_id_available_o,
+    output id_count_t read_ids_free_o,
+    output logic      read_taken_o,
 
     output logic     landing_valid_o,
     output landing_t landing_o,
@@ -166,6 +168,40 @@ module pbm_read_tracker
   assign read_id_available_o = !quarantine_i && ring_room && (|available);
   assign read_cmd_ready_o = read_id_available_o && address_push_ready;
   assign cmd_fire = read_cmd_valid_i && read_cmd_ready_o;
+
+  // Count the IDs free by the time a new decision's read arrives
+  // An ID whose ARVALID has been shown for at least SOON_AGE cycles will
+  // have its last beat checked within READ_ID_LEAD cycles of the next cycle,
+  // when the memory keeps its contract. The count and the take pulse are
+  // registered together, so both describe the same cycle.
+  localparam stamp_t SOON_AGE = stamp_t'(READ_DEADLINE - READ_ID_LEAD);
+
+  logic [READ_IDS-1:0] soon_free;
+  id_count_t soon_count;
+  id_count_t free_count_q;
+  logic taken_q;
+
+  always_comb begin
+    soon_count = '0;
+    for (int unsigned i = 0; i < READ_IDS; i++) begin
+      soon_free[i] = free[i] ||
+          ((state_q[i] inside {RECORD_SHOWN, RECORD_ACTIVE}) && ((now - start_q[i]) >= SOON_AGE));
+      soon_count = soon_count + id_count_t'(soon_free[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= id_count_t'(READ_IDS);
+      taken_q <= 1'b0;
+    end else begin
+      free_count_q <= soon_count;
+      taken_q <= cmd_fire;
+    end
+  end
+
+  assign read_ids_free_o = free_count_q;
+  assign read_taken_o = taken_q;
 
   // Address channel
   fifo_count_t address_count;

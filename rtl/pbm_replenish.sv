@@ -18,12 +18,22 @@ module pbm_replenish
     input commit_t commit_i,
 
     input logic [MAX_QUEUES-1:0] head_short_i,
-    input logic                  read_id_available_i,
+
+    input id_count_t read_ids_free_i,
+    input logic      read_taken_i,
+    input logic      grant_settled_i,
+
+    input logic         grantless_valid_i,
+    input queue_t       grantless_queue_i,
+    input block_cells_t grantless_cells_i,
+    input logic         grantless_next_valid_i,
+    input queue_t       grantless_next_queue_i,
 
     output logic   grant_valid_o,
     output queue_t grant_queue_o,
 
     output logic [MAX_QUEUES-1:0] uncovered_o,
+    output logic [MAX_QUEUES-1:0] below_target_o,
 
     input  flush_state_t flush_i,
     input  logic         flush_detach_i,
@@ -115,23 +125,47 @@ module pbm_replenish
   logic apply;
   participant_t apply_participant;
 
+  // Grantless transfers
+  // Low-latency queues with nothing in DRAM also move cells from the tail
+  // without a grant. They count as granted cells here.
+  logic grantless;
+  participant_t grantless_participant;
+  deficit_t grantless_deficit;
+  available_t grantless_available;
+
+  assign grantless = grantless_valid_i && !ecqf && !clear_i &&
+      ({1'b0, grantless_queue_i} < (QUEUE_BITS + 1)'(SUBTREE_QUEUES));
+  assign grantless_participant = participant_t'(grantless_queue_i);
+  assign grantless_deficit = deficit_t'(grantless_cells_i);
+  assign grantless_available = available_t'(grantless_cells_i);
+
   // Deficits
-  // The event and the grant each have their own update path. When both hit
-  // one participant in a cycle, the event path writes the combined result.
-  // A leader is the request that finds A - C at a non-negative multiple of b.
-  // Taking b off first would not change that, so the order within the cycle
-  // does not matter.
+  // The event, the grant and the grantless transfer each have their own
+  // update path. When several hit one participant in a cycle, the first of
+  // them in that order writes the combined result. A leader is the request
+  // that finds A - C at a non-negative multiple of b. Taking b off first
+  // would not change that, so the order within the cycle does not matter.
   deficit_t deficit_q[PARTICIPANTS];
   deficit_t event_deficit;
   deficit_t event_result;
+  deficit_t apply_deficit;
   deficit_t apply_result;
+  deficit_t grantless_result;
   logic event_meets_apply;
+  logic event_meets_grantless;
+  logic apply_meets_grantless;
   logic event_leader;
 
   assign event_deficit = deficit_q[event_participant];
   assign event_meets_apply = apply && (apply_participant == event_participant);
-  assign event_result = event_deficit + 1'b1 - (event_meets_apply ? block_deficit : '0);
-  assign apply_result = deficit_q[apply_participant] - block_deficit;
+  assign event_meets_grantless = grantless && (grantless_participant == event_participant);
+  assign apply_meets_grantless = grantless && (grantless_participant == decision_participant);
+  assign event_result = event_deficit + 1'b1 - (event_meets_apply ? block_deficit : '0) -
+      (event_meets_grantless ? grantless_deficit : '0);
+  assign apply_deficit = deficit_q[decision_participant] -
+      (apply_meets_grantless ? grantless_deficit : '0);
+  assign apply_result = apply_deficit - block_deficit;
+  assign grantless_result = deficit_q[grantless_participant] - grantless_deficit;
   assign event_leader = ecqf && !event_deficit[DEFICIT_BITS-1] &&
       ((event_deficit[BLOCK_CELL_BITS-1:0] & block_mask) == '0);
 
@@ -148,6 +182,8 @@ module pbm_replenish
           deficit_q[index] <= event_result;
         end else if (apply && (apply_participant == participant_t'(index))) begin
           deficit_q[index] <= apply_result;
+        end else if (grantless && (grantless_participant == participant_t'(index))) begin
+          deficit_q[index] <= grantless_result;
         end
       end
     end
@@ -164,17 +200,26 @@ module pbm_replenish
   participant_t commit_participant;
   logic commit_counted;
   logic commit_meets_apply;
+  logic commit_meets_grantless;
+  logic apply_available_meets_grantless;
   available_t commit_result;
   available_t grant_available_result;
+  available_t grantless_available_result;
 
   assign commit_counted = commit_valid_i && !ecqf && !clear_i &&
       ({1'b0, commit_i.queue} < (QUEUE_BITS + 1)'(SUBTREE_QUEUES));
   assign commit_participant = participant_t'(commit_i.queue);
   assign commit_meets_apply = apply && (apply_participant == commit_participant);
+  assign commit_meets_grantless = grantless && (grantless_participant == commit_participant);
+  assign apply_available_meets_grantless = grantless &&
+      (grantless_participant == apply_participant);
   assign commit_result = available_q[commit_i.queue[SUBTREE_INDEX_BITS-1:0]] + 1'b1 -
-      (commit_meets_apply ? block_available : '0);
+      (commit_meets_apply ? block_available : '0) -
+      (commit_meets_grantless ? grantless_available : '0);
   assign grant_available_result = available_q[apply_participant[SUBTREE_INDEX_BITS-1:0]] -
-      block_available;
+      block_available - (apply_available_meets_grantless ? grantless_available : '0);
+  assign grantless_available_result =
+      available_q[grantless_participant[SUBTREE_INDEX_BITS-1:0]] - grantless_available;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,6 +234,8 @@ module pbm_replenish
           available_q[index] <= commit_result;
         end else if (apply && !ecqf && (apply_participant == participant_t'(index))) begin
           available_q[index] <= grant_available_result;
+        end else if (grantless && (grantless_participant == participant_t'(index))) begin
+          available_q[index] <= grantless_available_result;
         end
       end
     end
@@ -228,7 +275,8 @@ module pbm_replenish
   // granted and A - C plus the head target is positive, which keeps its cells
   // granted and not yet requested below the target. Adding the target, which
   // every queue shares, to the key would not change the order, so it is left
-  // out of the key.
+  // out of the key. The same test allows a grantless transfer in the tail
+  // writer.
   // A queue with fewer than b cells not yet granted takes part only once a
   // request is not covered. A grant for such a queue moves fewer than b
   // cells, and granting it ahead of its requests would take the decision
@@ -239,6 +287,14 @@ module pbm_replenish
   deficit_t deficit_floor;
 
   assign deficit_floor = -deficit_t'(cfg_i.mode_cfg.head_target);
+
+  for (genvar index = 0; index < MAX_QUEUES; index++) begin : g_below_target
+    if (index < SUBTREE_QUEUES) begin : g_subtree
+      assign below_target_o[index] = !ecqf && (deficit_q[index] > deficit_floor);
+    end else begin : g_rest
+      assign below_target_o[index] = 1'b0;
+    end
+  end
 
   for (genvar index = 0; index < PARTICIPANTS; index++) begin : g_leaf
     tree_key_t age_key;
@@ -257,7 +313,7 @@ module pbm_replenish
       assign whole_block = available_q[index] >= block_available;
       assign requested = uncovered_o[index];
       assign deficit_valid = !available_q[index][AVAILABLE_BITS-1] &&
-          (available_q[index] != '0) && (deficit_q[index] > deficit_floor) &&
+          (available_q[index] != '0) && below_target_o[index] &&
           (whole_block || requested) && !flushing[index];
       assign leaf_valid[index] = ecqf ? age_valid : deficit_valid;
       assign leaf_key[index] = ecqf ? age_key : deficit_key;
@@ -269,14 +325,17 @@ module pbm_replenish
 
   // Decision timer
   // Lookahead modes decide once every b request events, over all events up
-  // to the b-th. Low-latency mode counts only cycles with a free read ID and
-  // decides once b of them have passed since its last decision, in a cycle
-  // with a free read ID and an eligible queue, so that grants keep to the
-  // rate the read IDs can carry. A decision is launched only after the
-  // previous grant has been applied to the keys.
+  // to the b-th. Low-latency mode decides at most once every b cycles, and
+  // only while the read IDs free by the time its read would arrive outnumber
+  // the grants not yet settled. A grant settles when its read command is
+  // taken or the tail writer finds that it reads nothing from DRAM. A
+  // decision is launched only after the previous grant has been applied to
+  // the keys.
   block_cells_t event_phase_q;
   logic due_q;
   block_cells_t countdown_q;
+  id_count_t unsettled_q;
+  logic token;
   logic any_eligible;
   logic tree_busy;
   logic busy;
@@ -287,8 +346,8 @@ module pbm_replenish
   assign any_eligible = |leaf_valid;
   assign busy = tree_busy || lists_busy;
   assign period_end = event_counted && ecqf && (event_phase_q == block_mask);
-  assign launch = !busy && any_eligible &&
-      (ecqf ? due_q : ((countdown_q == '0) && read_id_available_i));
+  assign token = read_ids_free_i > unsettled_q;
+  assign launch = !busy && any_eligible && (ecqf ? due_q : ((countdown_q == '0) && token));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,9 +369,29 @@ module pbm_replenish
       end
       if (launch && !ecqf) begin
         countdown_q <= block_mask;
-      end else if ((countdown_q != '0) && read_id_available_i) begin
+      end else if (countdown_q != '0) begin
         countdown_q <= countdown_q - 1'b1;
       end
+    end
+  end
+
+  // Count grants not yet settled
+  logic grant_unsettled;
+  logic read_taken;
+  logic grant_settled;
+
+  assign grant_unsettled = apply && !ecqf;
+  assign read_taken = read_taken_i && !ecqf;
+  assign grant_settled = grant_settled_i && !ecqf;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsettled_q <= '0;
+    end else if (clear_i) begin
+      unsettled_q <= '0;
+    end else begin
+      unsettled_q <= unsettled_q + id_count_t'(grant_unsettled) - id_count_t'(read_taken) -
+          id_count_t'(grant_settled);
     end
   end
 
@@ -349,11 +428,18 @@ module pbm_replenish
 
   // Apply the decision
   // A queue whose flush started after the launch is dropped here, and the
-  // decision is lost rather than granted.
+  // decision is lost rather than granted. So is a low-latency queue that a
+  // grantless transfer took to the head target since the launch, or whose
+  // grantless transfer may go in this cycle, which the tail writer cannot
+  // yet check against this grant.
+  logic over_target;
+
   assign decision_valid = ecqf ? root_valid : tap_valid;
   assign decision_found = ecqf ? root_found : tap_found;
   assign decision_participant = ecqf ? root_index : tap_index;
-  assign decision_masked = flushing[decision_participant];
+  assign over_target = !ecqf && ((apply_deficit <= deficit_floor) ||
+      (grantless_next_valid_i && (participant_t'(grantless_next_queue_i) == decision_participant)));
+  assign decision_masked = flushing[decision_participant] || over_target;
   assign apply = decision_valid && decision_found && !decision_masked && !clear_i;
   assign apply_participant = decision_participant;
 
@@ -456,6 +542,10 @@ module pbm_replenish
   `PBM_ASSERT_NEVER(grant_flushing_a, grant_valid_o && flushing[participant_t'(grant_queue_o)])
   `PBM_ASSERT(grant_spacing_a, grant_valid_o |-> (grant_gap_q >= int'(block)))
   `PBM_ASSERT(apply_eligible_a, apply && ecqf |-> key_valid[apply_participant])
+  `PBM_ASSERT_NEVER(unsettled_underflow_a,
+                    (unsettled_q < id_count_t'(read_taken) + id_count_t'(grant_settled)))
+  `PBM_ASSERT(unsettled_range_a, unsettled_q <= id_count_t'(READ_IDS))
+  `PBM_ASSERT_NEVER(grantless_empty_a, grantless && (grantless_cells_i == '0))
   `PBM_ASSERT_NEVER(event_at_detach_a,
                     detach && event_counted && (event_participant == participant_t'(flush_i.queue)))
 

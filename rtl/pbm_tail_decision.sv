@@ -58,6 +58,7 @@ module pbm_tail_decision
     output logic done_retire_o,
     output logic abort_retire_o,
     output logic take_credit_o,
+    output logic grant_settled_o,
     output logic poison_o,
     output logic event_o,
     output logic acked_clear_o,
@@ -309,6 +310,7 @@ module pbm_tail_decision
   assign done_retire_o = done_retire;
   assign abort_retire_o = abort_retire;
   assign take_credit_o = take_credit;
+  assign grant_settled_o = discard || take_credit || done_claim;
   assign poison_o = done_retire && decide_q.error;
   assign event_o = take_credit || done_block || done_claim || done_retire;
   assign acked_clear_o = done_block && acked_count == acked_t'(1);

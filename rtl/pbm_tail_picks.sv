@@ -26,6 +26,10 @@ module pbm_tail_picks
     input logic [MAX_QUEUES-1:0] writeback_ready_i,
     input logic [MAX_QUEUES-1:0] transfer_ready_i,
     input logic [MAX_QUEUES-1:0] head_short_i,
+    input logic [MAX_QUEUES-1:0] below_target_i,
+
+    input logic   grant_valid_i,
+    input queue_t grant_queue_i,
 
     output queue_t      writeback_read_queue_o,
     input  slot_count_t writeback_read_unwritten_i,
@@ -59,6 +63,7 @@ module pbm_tail_picks
     output queue_t      transfer_queue_o,
     output ring_count_t transfer_count_o,
     output logic        transfer_credit_o,
+    output logic        grantless_next_o,
 
     output logic release_wait_o,
 
@@ -101,6 +106,7 @@ module pbm_tail_picks
   logic transfer1_credit_q;
   ring_count_t transfer_count;
   logic transfer_conflict;
+  logic grantless_next;
   logic transfer_flushing;
   logic transfer_go;
 
@@ -111,6 +117,8 @@ module pbm_tail_picks
   queue_t last_transfer_queue_q;
   logic last_credit_valid_q;
   queue_t last_credit_queue_q;
+  logic last_grant_valid_q;
+  queue_t last_grant_queue_q;
 
   function automatic logic flushing(queue_t target);
     return flush_i.active && flush_i.queue == target;
@@ -184,7 +192,8 @@ module pbm_tail_picks
 
   // Size the transfer from the counters
   // Credit moves as many cells as it covers. A low-latency queue with
-  // nothing in DRAM and a short head moves up to one block without credit.
+  // nothing in DRAM, a short head and granted cells not yet requested below
+  // the head target moves up to one block without credit.
   always_comb begin
     transfer_uses_credit = !transfer_read_credit_i[CREDIT_BITS-1] && transfer_read_credit_i != '0;
     transfer_cells = '0;
@@ -194,7 +203,7 @@ module pbm_tail_picks
         transfer_cells = credit_t'(transfer_read_unwritten_i);
       end
     end else if (grantless_i && !transfer_read_dram_i && !transfer_read_busy_i
-                 && head_short_i[transfer_pick_queue]) begin
+                 && head_short_i[transfer_pick_queue] && below_target_i[transfer_pick_queue]) begin
       transfer_cells = credit_t'(block_cells_i);
       if (transfer_read_unwritten_i < slot_count_t'(block_cells_i)) begin
         transfer_cells = credit_t'(transfer_read_unwritten_i);
@@ -205,9 +214,14 @@ module pbm_tail_picks
   // Keep room in the append ring for one claimed block, so transfers never
   // lock grants out of it.
   assign transfer_count = (transfer1_cells_q > ring_available_i) ? ring_available_i : transfer1_cells_q;
+  // The size read missed a grant of the last cycle, which may have taken the
+  // queue to the head target, so a grantless transfer then waits. The
+  // replenisher drops a grant that meets a grantless transfer about to go.
+  assign grantless_next = transfer1_valid_q && !transfer1_credit_q && transfer1_cells_q != '0;
   assign transfer_conflict = (last_pick_valid_q && last_pick_queue_q == transfer1_queue_q)
       || (last_transfer_valid_q && last_transfer_queue_q == transfer1_queue_q)
-      || (last_credit_valid_q && last_credit_queue_q == transfer1_queue_q);
+      || (last_credit_valid_q && last_credit_queue_q == transfer1_queue_q)
+      || (grantless_next && last_grant_valid_q && last_grant_queue_q == transfer1_queue_q);
   assign transfer_flushing = flushing(transfer1_queue_q);
 
   // Transfers wait while a grant is decided or replayed
@@ -232,6 +246,8 @@ module pbm_tail_picks
       last_transfer_queue_q <= '0;
       last_credit_valid_q   <= 1'b0;
       last_credit_queue_q   <= '0;
+      last_grant_valid_q    <= 1'b0;
+      last_grant_queue_q    <= '0;
       backoff_q             <= '0;
       ahead_q               <= '0;
       cell_reads_q          <= '0;
@@ -251,6 +267,8 @@ module pbm_tail_picks
       last_transfer_queue_q <= transfer1_queue_q;
       last_credit_valid_q <= credit_valid_i;
       last_credit_queue_q <= decide_queue_i;
+      last_grant_valid_q <= grant_valid_i;
+      last_grant_queue_q <= grant_queue_i;
       if (clear_i) begin
         ahead_q      <= '0;
         cell_reads_q <= '0;
@@ -278,6 +296,7 @@ module pbm_tail_picks
   assign transfer_queue_o = transfer1_queue_q;
   assign transfer_count_o = transfer_count;
   assign transfer_credit_o = transfer1_credit_q;
+  assign grantless_next_o = grantless_next;
   assign release_wait_o = transfer_waiting && !above_high_i;
 
   assign match_o = (pick1_valid_q && pick1_queue_q == flush_i.queue)

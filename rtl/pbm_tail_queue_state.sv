@@ -23,6 +23,7 @@ module pbm_tail_queue_state
 
     input logic [MAX_QUEUES-1:0] uncovered_i,
     input logic [MAX_QUEUES-1:0] head_short_i,
+    input logic [MAX_QUEUES-1:0] below_target_i,
 
     input logic   commit_valid_i,
     input queue_t commit_queue_i,
@@ -70,7 +71,6 @@ module pbm_tail_queue_state
 );
 
   localparam credit_t CREDIT_MAX = {1'b0, {(CREDIT_BITS - 1) {1'b1}}};
-  localparam credit_t CREDIT_MIN = {1'b1, {(CREDIT_BITS - 1) {1'b0}}};
   localparam slot_count_t UNWRITTEN_MAX = slot_count_t'(CELL_SLOTS);
   localparam unacked_t UNACKED_MAX = unacked_t'(WRITE_RECORDS);
 
@@ -89,9 +89,9 @@ module pbm_tail_queue_state
   logic [MAX_QUEUES-1:0] writeback_ready_q;
   logic [MAX_QUEUES-1:0] transfer_ready_q;
 
-  // Credit is signed. It is positive when grants cover cells not yet moved,
-  // and negative when grantless transfers moved cells ahead of any grant; a
-  // later grant then pays back that advance before it moves more cells.
+  // Credit counts cells that grants cover and that have not yet moved. A
+  // grantless transfer leaves it alone, because the replenisher counts its
+  // cells as granted.
 
   // Shared operands
   // A queue holds a full block when any unwritten bit at or above the block
@@ -155,7 +155,7 @@ module pbm_tail_queue_state
       credit_delta = '0;
       if (decision_hit && decision_credit_i) begin
         credit_delta = block_credit;
-      end else if (transfer_hit) begin
+      end else if (transfer_hit && !transfer_grantless_i) begin
         credit_delta = minus_transfer_credit;
       end
     end
@@ -210,9 +210,12 @@ module pbm_tail_queue_state
             && (unwritten_q & full_mask) != '0 && !credit_positive
             && !(dram_empty && uncovered_i[q] && !above_hold_i);
         transfer_ready_q[q] <= !flush_hit && unwritten_q != '0
-            && (credit_positive || (grantless_i && dram_empty && head_short_i[q] && !busy_q));
+            && (credit_positive || (grantless_i && dram_empty && head_short_i[q]
+            && below_target_i[q] && !busy_q));
       end
     end
+
+    `PBM_ASSERT_NEVER(credit_negative_a, credit_q[CREDIT_BITS-1])
 
     assign unwritten[q] = unwritten_q;
     assign credit[q] = credit_q;
@@ -255,8 +258,8 @@ module pbm_tail_queue_state
       transfer_valid_i && unwritten[transfer_queue_i] < slot_count_t'(transfer_cells_i))
   `PBM_ASSERT_NEVER(transfer_credit_a, transfer_valid_i && !transfer_grantless_i && $signed
                     (credit[transfer_queue_i]) < $signed(transfer_cells_i))
-  `PBM_ASSERT_NEVER(advance_overflow_a, transfer_valid_i && transfer_grantless_i && $signed
-                    (credit[transfer_queue_i]) < $signed(CREDIT_MIN + transfer_cells_i))
+  `PBM_ASSERT_NEVER(grantless_with_credit_a,
+                    transfer_valid_i && transfer_grantless_i && (credit[transfer_queue_i] != '0))
   `PBM_ASSERT_NEVER(transfer_empty_a, transfer_valid_i && transfer_cells_i == '0)
   `PBM_ASSERT_NEVER(credit_overflow_a, decision_valid_i && decision_credit_i && $signed
                     (credit[decision_queue_i]) > $signed(CREDIT_MAX - block_credit))

@@ -21,6 +21,14 @@ module pbm_tail_writer
 
     input logic [MAX_QUEUES-1:0] uncovered_i,
     input logic [MAX_QUEUES-1:0] head_short_i,
+    input logic [MAX_QUEUES-1:0] below_target_i,
+
+    output logic         grant_settled_o,
+    output logic         grantless_valid_o,
+    output queue_t       grantless_queue_o,
+    output block_cells_t grantless_cells_o,
+    output logic         grantless_next_valid_o,
+    output queue_t       grantless_next_queue_o,
 
     output logic           tail_read_valid_o,
     output tail_read_req_t tail_read_o,
@@ -67,9 +75,8 @@ module pbm_tail_writer
   localparam int unsigned TAG_ENTRIES = 8;
   localparam int unsigned BACKOFF_CYCLES = 16;
   localparam int unsigned WRITE_AHEAD = 4;
-  // Positive credit exists only while a queue has nothing in DRAM, so it
-  // never exceeds the queue's tail cells plus one grant. The sign bit holds
-  // cells moved ahead of grants in low-latency mode.
+  // Credit exists only while a queue has nothing in DRAM, so it never
+  // exceeds the queue's tail cells plus one grant.
   localparam int unsigned CREDIT_BITS = SLOT_COUNT_BITS + 1;
   localparam int unsigned UNACKED_BITS = 6;
 
@@ -109,6 +116,7 @@ module pbm_tail_writer
   queue_t transfer_queue;
   ring_count_t transfer_count;
   logic transfer_credit;
+  logic grantless_next;
   ring_count_t ring_available;
   logic release_wait;
   logic pick_match;
@@ -128,6 +136,7 @@ module pbm_tail_writer
   logic done_retire;
   logic abort_retire;
   logic take_credit;
+  logic grant_settled;
   logic poison;
   logic decision_event;
   logic acked_clear;
@@ -249,6 +258,35 @@ module pbm_tail_writer
     end
   end
 
+  // Report grant outcomes and grantless transfers to the replenisher
+  // Registered, so each arrives one cycle after the event. The next
+  // grantless transfer is shown from the picks' own flops.
+  logic grant_settled_q;
+  logic grantless_valid_q;
+  queue_t grantless_queue_q;
+  block_cells_t grantless_cells_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_settled_q   <= 1'b0;
+      grantless_valid_q <= 1'b0;
+      grantless_queue_q <= '0;
+      grantless_cells_q <= '0;
+    end else begin
+      grant_settled_q   <= grant_settled && !clear_i;
+      grantless_valid_q <= transfer_go && !transfer_credit && !clear_i;
+      grantless_queue_q <= transfer_queue;
+      grantless_cells_q <= block_cells_t'(transfer_count);
+    end
+  end
+
+  assign grant_settled_o = grant_settled_q;
+  assign grantless_valid_o = grantless_valid_q;
+  assign grantless_queue_o = grantless_queue_q;
+  assign grantless_cells_o = grantless_cells_q;
+  assign grantless_next_valid_o = grantless_next;
+  assign grantless_next_queue_o = transfer_queue;
+
   // Per-queue counters
   pbm_tail_queue_state #(
       .CREDIT_BITS (CREDIT_BITS),
@@ -265,6 +303,7 @@ module pbm_tail_writer
       .flush_i                   (flush_i),
       .uncovered_i               (uncovered_i),
       .head_short_i              (head_short_i),
+      .below_target_i            (below_target_i),
       .commit_valid_i            (commit_valid_i),
       .commit_queue_i            (commit_i.queue),
       .pick_valid_i              (pick_go),
@@ -318,6 +357,9 @@ module pbm_tail_writer
       .writeback_ready_i         (writeback_ready),
       .transfer_ready_i          (transfer_ready),
       .head_short_i              (head_short_i),
+      .below_target_i            (below_target_i),
+      .grant_valid_i             (grant_valid_i),
+      .grant_queue_i             (grant_queue_i),
       .writeback_read_queue_o    (writeback_pick_queue),
       .writeback_read_unwritten_i(writeback_read_unwritten),
       .writeback_read_credit_i   (writeback_read_credit),
@@ -346,6 +388,7 @@ module pbm_tail_writer
       .transfer_queue_o          (transfer_queue),
       .transfer_count_o          (transfer_count),
       .transfer_credit_o         (transfer_credit),
+      .grantless_next_o          (grantless_next),
       .release_wait_o            (release_wait),
       .match_o                   (pick_match),
       .idle_o                    (pick_idle)
@@ -394,6 +437,7 @@ module pbm_tail_writer
       .done_retire_o      (done_retire),
       .abort_retire_o     (abort_retire),
       .take_credit_o      (take_credit),
+      .grant_settled_o    (grant_settled),
       .poison_o           (poison),
       .event_o            (decision_event),
       .acked_clear_o      (acked_clear),

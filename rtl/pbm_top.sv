@@ -116,6 +116,9 @@ module pbm_top
   logic read_cmd_ready;
   read_cmd_t read_cmd;
   logic read_id_available;
+  logic unused_read_id_available;
+  id_count_t read_ids_free;
+  logic read_taken;
   logic landing_valid;
   landing_t landing;
   read_seq_t read_retired;
@@ -129,6 +132,13 @@ module pbm_top
   slot_count_t head_occupancy;
   slot_count_t head_high_water;
   logic [MAX_QUEUES-1:0] head_short;
+  logic [MAX_QUEUES-1:0] below_target;
+  logic grant_settled;
+  logic grantless_valid;
+  queue_t grantless_queue;
+  block_cells_t grantless_cells;
+  logic grantless_next_valid;
+  queue_t grantless_next_queue;
   logic depart_valid;
   queue_t depart_queue;
   egress_events_t egress_events;
@@ -231,43 +241,50 @@ module pbm_top
   );
 
   pbm_tail_writer u_tail_writer (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg),
-      .clear_i           (clear),
-      .commit_valid_i    (commit_valid),
-      .commit_i          (commit),
-      .tail_occupancy_i  (tail_occupancy),
-      .grant_valid_i     (grant_valid),
-      .grant_queue_i     (grant_queue),
-      .uncovered_i       (uncovered),
-      .head_short_i      (head_short),
-      .tail_read_valid_o (tail_read_valid),
-      .tail_read_o       (tail_read),
-      .tail_data_valid_i (tail_data_valid),
-      .tail_data_i       (tail_data),
-      .tail_free_valid_o (tail_free_valid),
-      .tail_free_slot_o  (tail_free_slot),
-      .page_req_valid_o  (page_req_valid),
-      .page_req_ready_i  (page_req_ready),
-      .page_req_o        (page_req),
-      .page_rsp_valid_i  (page_rsp_valid),
-      .page_rsp_i        (page_rsp),
-      .write_cmd_valid_o (write_cmd_valid),
-      .write_cmd_ready_i (write_cmd_ready),
-      .write_cmd_o       (write_cmd),
-      .write_beat_valid_o(write_beat_valid),
-      .write_beat_ready_i(write_beat_ready),
-      .write_beat_o      (write_beat),
-      .write_rsp_valid_i (write_rsp_valid),
-      .write_rsp_i       (write_rsp),
-      .append_valid_o    (append_valid),
-      .append_ready_i    (append_ready),
-      .append_o          (append),
-      .flush_i           (flush),
-      .flush_detach_i    (flush_detach),
-      .flush_quiet_o     (flush_quiet.tail_writer),
-      .idle_o            (idle.tail_writer)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .clear_i               (clear),
+      .commit_valid_i        (commit_valid),
+      .commit_i              (commit),
+      .tail_occupancy_i      (tail_occupancy),
+      .grant_valid_i         (grant_valid),
+      .grant_queue_i         (grant_queue),
+      .uncovered_i           (uncovered),
+      .head_short_i          (head_short),
+      .below_target_i        (below_target),
+      .grant_settled_o       (grant_settled),
+      .grantless_valid_o     (grantless_valid),
+      .grantless_queue_o     (grantless_queue),
+      .grantless_cells_o     (grantless_cells),
+      .grantless_next_valid_o(grantless_next_valid),
+      .grantless_next_queue_o(grantless_next_queue),
+      .tail_read_valid_o     (tail_read_valid),
+      .tail_read_o           (tail_read),
+      .tail_data_valid_i     (tail_data_valid),
+      .tail_data_i           (tail_data),
+      .tail_free_valid_o     (tail_free_valid),
+      .tail_free_slot_o      (tail_free_slot),
+      .page_req_valid_o      (page_req_valid),
+      .page_req_ready_i      (page_req_ready),
+      .page_req_o            (page_req),
+      .page_rsp_valid_i      (page_rsp_valid),
+      .page_rsp_i            (page_rsp),
+      .write_cmd_valid_o     (write_cmd_valid),
+      .write_cmd_ready_i     (write_cmd_ready),
+      .write_cmd_o           (write_cmd),
+      .write_beat_valid_o    (write_beat_valid),
+      .write_beat_ready_i    (write_beat_ready),
+      .write_beat_o          (write_beat),
+      .write_rsp_valid_i     (write_rsp_valid),
+      .write_rsp_i           (write_rsp),
+      .append_valid_o        (append_valid),
+      .append_ready_i        (append_ready),
+      .append_o              (append),
+      .flush_i               (flush),
+      .flush_detach_i        (flush_detach),
+      .flush_quiet_o         (flush_quiet.tail_writer),
+      .idle_o                (idle.tail_writer)
   );
 
   pbm_page_alloc u_page_alloc (
@@ -320,23 +337,31 @@ module pbm_top
   );
 
   pbm_replenish u_replenish (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cfg_i              (cfg),
-      .clear_i            (clear),
-      .request_valid_i    (request_valid),
-      .request_i          (request),
-      .commit_valid_i     (commit_valid),
-      .commit_i           (commit),
-      .head_short_i       (head_short),
-      .read_id_available_i(read_id_available),
-      .grant_valid_o      (grant_valid),
-      .grant_queue_o      (grant_queue),
-      .uncovered_o        (uncovered),
-      .flush_i            (flush),
-      .flush_detach_i     (flush_detach),
-      .flush_quiet_o      (flush_quiet.replenish),
-      .idle_o             (idle.replenish)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .clear_i               (clear),
+      .request_valid_i       (request_valid),
+      .request_i             (request),
+      .commit_valid_i        (commit_valid),
+      .commit_i              (commit),
+      .head_short_i          (head_short),
+      .read_ids_free_i       (read_ids_free),
+      .read_taken_i          (read_taken),
+      .grant_settled_i       (grant_settled),
+      .grantless_valid_i     (grantless_valid),
+      .grantless_queue_i     (grantless_queue),
+      .grantless_cells_i     (grantless_cells),
+      .grantless_next_valid_i(grantless_next_valid),
+      .grantless_next_queue_i(grantless_next_queue),
+      .grant_valid_o         (grant_valid),
+      .grant_queue_o         (grant_queue),
+      .uncovered_o           (uncovered),
+      .below_target_o        (below_target),
+      .flush_i               (flush),
+      .flush_detach_i        (flush_detach),
+      .flush_quiet_o         (flush_quiet.replenish),
+      .idle_o                (idle.replenish)
   );
 
   pbm_mem_port u_mem_port (
@@ -386,6 +411,8 @@ module pbm_top
       .read_cmd_ready_o   (read_cmd_ready),
       .read_cmd_i         (read_cmd),
       .read_id_available_o(read_id_available),
+      .read_ids_free_o    (read_ids_free),
+      .read_taken_o       (read_taken),
       .landing_valid_o    (landing_valid),
       .landing_o          (landing),
       .read_retired_o     (read_retired),
@@ -394,6 +421,10 @@ module pbm_top
       .events_o           (memory_events),
       .idle_o             (idle.mem_port)
   );
+
+  // Replenishment counts free read IDs, and the single flag is left for
+  // probes
+  assign unused_read_id_available = read_id_available;
 
   pbm_head_egress u_head_egress (
       .clk_i            (clk_i),

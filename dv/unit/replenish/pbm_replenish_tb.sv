@@ -3,11 +3,12 @@
 module pbm_replenish_tb
   import pbm_pkg::*;
 #(
-    parameter int    MODE            = 0,
-    parameter string SCENARIO        = "mixed",
-    parameter int    CYCLES          = 100000,
-    parameter bit    MODE_SWITCH     = 1'b0,
-    parameter bit    REQUIRE_OFFSETS = 1'b0
+    parameter int    MODE                          = 0,
+    parameter string SCENARIO                      = "mixed",
+    parameter int    CYCLES                        = 100000,
+    parameter bit    MODE_SWITCH                   = 1'b0,
+    parameter bit    REQUIRE_OFFSETS               = 1'b0,
+    parameter int    MIN_CELLS_PER_THOUSAND_CYCLES = 0
 );
 
   localparam int unsigned PARTICIPANT_SLOTS = MAX_QUEUES + 1;
@@ -19,6 +20,14 @@ module pbm_replenish_tb
   // Grant latency bounds from the decision point, by policy
   localparam int LOOKAHEAD_DEADLINE = 8;
   localparam int LOW_LATENCY_DEADLINE = 3;
+
+  // Read tracker model for the tokens scenario: a grant's read command is
+  // taken 10 cycles after the grant, ARVALID follows one cycle later, and
+  // the ID is free again 129 cycles after ARVALID (last beat at ARVALID +
+  // 128, checked one cycle later).
+  localparam int GRANT_TO_COMMAND = 10;
+  localparam int ID_HOLD = 129;
+  localparam int RATE_WARMUP = 2000;
 
   typedef enum int {
     TRAFFIC_UNIFORM,
@@ -37,33 +46,49 @@ module pbm_replenish_tb
   logic commit_valid;
   commit_t commit;
   logic [MAX_QUEUES-1:0] head_short;
-  logic read_id_available;
+  id_count_t read_ids_free;
+  logic read_taken;
+  logic grant_settled;
+  logic grantless_valid;
+  queue_t grantless_queue;
+  block_cells_t grantless_cells;
+  logic grantless_next_valid;
+  queue_t grantless_next_queue;
   logic grant_valid;
   queue_t grant_queue;
   logic [MAX_QUEUES-1:0] uncovered;
+  logic [MAX_QUEUES-1:0] below_target;
   flush_state_t flush;
   logic flush_detach;
   logic flush_quiet;
   logic idle;
 
   pbm_replenish u_dut (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cfg_i              (cfg),
-      .clear_i            (clear),
-      .request_valid_i    (request_valid),
-      .request_i          (request),
-      .commit_valid_i     (commit_valid),
-      .commit_i           (commit),
-      .head_short_i       (head_short),
-      .read_id_available_i(read_id_available),
-      .grant_valid_o      (grant_valid),
-      .grant_queue_o      (grant_queue),
-      .uncovered_o        (uncovered),
-      .flush_i            (flush),
-      .flush_detach_i     (flush_detach),
-      .flush_quiet_o      (flush_quiet),
-      .idle_o             (idle)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .clear_i               (clear),
+      .request_valid_i       (request_valid),
+      .request_i             (request),
+      .commit_valid_i        (commit_valid),
+      .commit_i              (commit),
+      .head_short_i          (head_short),
+      .read_ids_free_i       (read_ids_free),
+      .read_taken_i          (read_taken),
+      .grant_settled_i       (grant_settled),
+      .grantless_valid_i     (grantless_valid),
+      .grantless_queue_i     (grantless_queue),
+      .grantless_cells_i     (grantless_cells),
+      .grantless_next_valid_i(grantless_next_valid),
+      .grantless_next_queue_i(grantless_next_queue),
+      .grant_valid_o         (grant_valid),
+      .grant_queue_o         (grant_queue),
+      .uncovered_o           (uncovered),
+      .below_target_o        (below_target),
+      .flush_i               (flush),
+      .flush_detach_i        (flush_detach),
+      .flush_quiet_o         (flush_quiet),
+      .idle_o                (idle)
   );
 
   // Clock
@@ -124,17 +149,32 @@ module pbm_replenish_tb
   longint unsigned event_number;
 
   // Low-latency reference
-  // MDQF from its definition: in a cycle with a free read ID, once b - 1
-  // earlier cycles with a free read ID have passed since the last decision,
-  // among queues with cells not yet granted and fewer granted cells not yet
-  // requested than the head target, the one with the largest
-  // requests-minus-granted gets b cells. Ties go to the first queue at or
-  // after the one following the previous winner. The head list state plays
-  // no part.
+  // MDQF from its definition: at least b cycles after the last decision, in
+  // a cycle in which the read IDs counted free outnumber the grants not yet
+  // settled, among queues with cells not yet granted and fewer granted cells
+  // not yet requested than the head target, the one with the largest
+  // requests-minus-granted is chosen. Grantless transfers count as granted
+  // cells. The choice is granted b cells three cycles later, unless the
+  // queue is then flushing, at the head target counting a grantless transfer
+  // of that cycle, or named by the next grantless transfer. Ties go to the
+  // first queue at or after the one following the previous winner. The head
+  // list state plays no part.
   int deficit[MAX_QUEUES];
   int available[MAX_QUEUES];
   int first_queue;
   int free_cycles;
+  int unsettled;
+  logic chosen_valid;
+  int chosen_queue;
+  int chosen_cycle;
+  logic apply_now;
+
+  // Reads of the tokens scenario
+  int read_command_cycles[$];
+  int id_shown[$];
+  int low_latency_grants;
+  int low_latency_drops;
+  int rate_grants;
 
   // Decisions awaiting their grant
   typedef struct {
@@ -160,8 +200,12 @@ module pbm_replenish_tb
     decision_pending = 1'b0;
     first_queue = 0;
     free_cycles = 1000;
+    unsettled = 0;
+    chosen_valid = 1'b0;
     slot = 0;
     expected.delete();
+    read_command_cycles.delete();
+    id_shown.delete();
   endfunction
 
   function automatic logic flushing(int queue);
@@ -181,6 +225,7 @@ module pbm_replenish_tb
   int phantom_percent;
   int commit_percent;
   int read_id_percent;
+  int grantless_percent;
   int hot_queue;
   int few_queues[4];
   int gap;
@@ -191,7 +236,7 @@ module pbm_replenish_tb
       traffic = (below(8) == 0) ? TRAFFIC_FEW : TRAFFIC_HOT;
     end else if (scenario == "pop_append") begin
       traffic = TRAFFIC_SWEEP;
-    end else if (scenario == "uniform") begin
+    end else if ((scenario == "uniform") || (scenario == "tokens")) begin
       traffic = TRAFFIC_UNIFORM;
     end else begin
       traffic = traffic_e'(below(4));
@@ -200,6 +245,13 @@ module pbm_replenish_tb
     phantom_percent = (traffic == TRAFFIC_SWEEP) ? below(12) : below(40);
     commit_percent = below(101);
     read_id_percent = (below(4) == 0) ? below(101) : 100;
+    grantless_percent = (below(2) == 0) ? 0 : below(30);
+    if (scenario == "tokens") begin
+      event_percent = 100;
+      phantom_percent = 0;
+      commit_percent = 100;
+      grantless_percent = 0;
+    end
     hot_queue = below(queues);
     foreach (few_queues[i]) begin
       few_queues[i] = below(queues);
@@ -291,15 +343,12 @@ module pbm_replenish_tb
     end
   endfunction
 
-  // Low-latency decision in this cycle, if one is due
+  // Low-latency choice in this cycle, if one is due
   function automatic void decide_low_latency();
     logic found = 1'b0;
     int   winner = 0;
 
-    if (!read_id_available) begin
-      return;
-    end
-    if (free_cycles >= block - 1) begin
+    if ((free_cycles >= block - 1) && (int'(read_ids_free) > unsettled) && !chosen_valid) begin
       for (int step = 0; step < queues; step++) begin
         int q = (first_queue + step) % queues;
         if ((available[q] > 0) && ((-deficit[q]) < head_target) &&
@@ -318,10 +367,47 @@ module pbm_replenish_tb
     decisions++;
     last_decision = cycle;
     free_cycles   = 0;
-    first_queue   = winner + 1;
-    deficit[winner] -= block;
-    available[winner] -= block;
-    expected.push_back('{winner, cycle, 0});
+    chosen_valid  = 1'b1;
+    chosen_queue  = winner;
+    chosen_cycle  = cycle;
+  endfunction
+
+  // Whether the low-latency choice is granted in this cycle
+  function automatic logic low_latency_apply();
+    int live;
+    if (!chosen_valid || (cycle != chosen_cycle + LOW_LATENCY_DEADLINE) || clear) begin
+      return 1'b0;
+    end
+    live = deficit[chosen_queue];
+    if (grantless_valid && (int'(grantless_queue) == chosen_queue)) begin
+      live -= int'(grantless_cells);
+    end
+    return !flushing(
+        chosen_queue
+    ) && ((-live) < head_target) &&
+        !(grantless_next_valid && (int'(grantless_next_queue) == chosen_queue));
+  endfunction
+
+  // Read IDs still held in a cycle
+  function automatic int count_held(int when);
+    int held = 0;
+    foreach (id_shown[i]) begin
+      if ((id_shown[i] <= when) && (when < id_shown[i] + ID_HOLD)) begin
+        held++;
+      end
+    end
+    return held;
+  endfunction
+
+  // Read IDs not certain to be free READ_ID_LEAD cycles after the next cycle
+  function automatic int count_unsure(int when);
+    int unsure = 0;
+    foreach (id_shown[i]) begin
+      if ((id_shown[i] <= when) && (id_shown[i] + ID_HOLD > when + 1 + int'(READ_ID_LEAD))) begin
+        unsure++;
+      end
+    end
+    return unsure;
   endfunction
 
   // Lookahead event, with leader bookkeeping for the coverage bins
@@ -360,7 +446,7 @@ module pbm_replenish_tb
     random_state = hash_name(seed_name) | 64'd1;
     $display("pbm_replenish_tb: seed %s, scenario %s, mode %0d, %0d cycles%s", seed_name, SCENARIO,
              MODE, CYCLES, MODE_SWITCH ? ", mode switches" : "");
-    if (!(SCENARIO inside {"mixed", "uniform", "hot", "pop_append"}) || (MODE < 0) ||
+    if (!(SCENARIO inside {"mixed", "uniform", "hot", "pop_append", "tokens"}) || (MODE < 0) ||
         (MODE >= int'(NUM_MODES))) begin
       $display("FAIL: no scenario %s in mode %0d", SCENARIO, MODE);
       $fatal(1);
@@ -388,7 +474,17 @@ module pbm_replenish_tb
     commit_valid = 1'b0;
     commit = '0;
     head_short = '0;
-    read_id_available = 1'b1;
+    read_ids_free = id_count_t'(READ_IDS);
+    read_taken = 1'b0;
+    grant_settled = 1'b0;
+    grantless_valid = 1'b0;
+    grantless_queue = '0;
+    grantless_cells = '0;
+    grantless_next_valid = 1'b0;
+    grantless_next_queue = '0;
+    low_latency_grants = 0;
+    low_latency_drops = 0;
+    rate_grants = 0;
     flush = '0;
     flush_detach = 1'b0;
     flush_state = 0;
@@ -425,8 +521,8 @@ module pbm_replenish_tb
 
       // Clear, with a mode switch when asked, while nothing is in flight
       clear = 1'b0;
-      if (!in_reset && idle && (expected.size() == 0) && !decision_pending &&
-          (flush_state == 0) && (below(
+      if (!in_reset && idle && (expected.size() == 0) && !decision_pending && !chosen_valid &&
+          (SCENARIO != "tokens") && (flush_state == 0) && (below(
               4000
           ) == 0)) begin
         clear = 1'b1;
@@ -442,7 +538,8 @@ module pbm_replenish_tb
       flush_detach = 1'b0;
       case (flush_state)
         0: begin
-          if (!in_reset && !clear && ((cycle - last_decision) > deadline) && (below(
+          if (!in_reset && !clear && ((cycle - last_decision) > deadline) &&
+              (SCENARIO != "tokens") && (below(
                   3000
               ) == 0)) begin
             flush.active  = 1'b1;
@@ -488,8 +585,9 @@ module pbm_replenish_tb
       // Commits and read IDs, which only low-latency mode uses, and head
       // state, which no mode uses
       commit_valid = !in_reset && !clear && (below(100) < commit_percent);
-      commit.queue = queue_t'((below(2) == 0) ? hot_queue : below(queues));
-      commit.slot  = slot_t'(below(CELL_SLOTS));
+      commit.queue =
+          queue_t'(((below(2) == 0) && (SCENARIO != "tokens")) ? hot_queue : below(queues));
+      commit.slot = slot_t'(below(CELL_SLOTS));
       if (flushing(int'(commit.queue))) begin
         commit_valid = 1'b0;
       end
@@ -499,10 +597,42 @@ module pbm_replenish_tb
       if (below(64) == 0) begin
         head_short = MAX_QUEUES'(next_random());
       end
-      read_id_available = below(100) < read_id_percent;
+
+      // Read IDs, read commands and settled grants
+      read_taken = 1'b0;
+      grant_settled = 1'b0;
+      if (SCENARIO == "tokens") begin
+        if ((read_command_cycles.size() != 0) && (read_command_cycles[0] == cycle - 1)) begin
+          void'(read_command_cycles.pop_front());
+          read_taken = !in_reset;
+          check("read command taken with a free read ID", count_held(cycle - 1) < READ_IDS);
+          id_shown.push_back(cycle);
+        end
+        while ((id_shown.size() != 0) && (id_shown[0] + ID_HOLD <= cycle)) begin
+          void'(id_shown.pop_front());
+        end
+        read_ids_free = id_count_t'(READ_IDS - count_unsure(cycle - 1));
+      end else begin
+        read_ids_free = (below(100) < read_id_percent) ? id_count_t'(READ_IDS) :
+            id_count_t'(below(READ_IDS + 1));
+        if (!lookahead && !in_reset && !clear) begin
+          read_taken = (unsettled > 0) && (below(3) == 0);
+          grant_settled = (unsettled > int'(read_taken)) && (below(3) == 0);
+        end
+      end
+
+      // Grantless transfers, which only low-latency mode counts
+      grantless_valid = !in_reset && !clear && (below(100) < grantless_percent);
+      grantless_queue = queue_t'((below(2) == 0) ? hot_queue : below(queues));
+      grantless_cells = block_cells_t'(1 + below(block));
+      if (flushing(int'(grantless_queue))) begin
+        grantless_valid = 1'b0;
+      end
+      grantless_next_valid = (grantless_percent != 0) && (below(8) == 0);
+      grantless_next_queue = queue_t'((below(2) == 0) ? hot_queue : below(queues));
 
       // Enter reset at random
-      if (!in_reset && (below(20000) == 0)) begin
+      if (!in_reset && (SCENARIO != "tokens") && (below(20000) == 0)) begin
         reset_cycles = 1 + below(3);
         resets++;
       end
@@ -510,7 +640,29 @@ module pbm_replenish_tb
       #1;
 
       // Check the outputs
-      if (rst_ni) begin
+      apply_now = !lookahead && rst_ni && low_latency_apply();
+      if (rst_ni && !lookahead) begin
+        if (grant_valid) begin
+          grants++;
+        end
+        if (grant_valid != apply_now) begin
+          check($sformatf(
+                "grant %0d of queue %0d, expected %0d of queue %0d",
+                grant_valid,
+                grant_queue,
+                apply_now,
+                chosen_queue
+                ), 1'b0);
+        end else if (apply_now && (int'(grant_queue) != chosen_queue)) begin
+          check($sformatf("grant of queue %0d, expected %0d", grant_queue, chosen_queue), 1'b0);
+        end
+        for (int q = 0; q < MAX_QUEUES; q++) begin
+          if (below_target[q] != ((q < queues) && ((-deficit[q]) < head_target))) begin
+            check($sformatf("below-target bit of queue %0d", q), 1'b0);
+          end
+        end
+      end
+      if (rst_ni && lookahead) begin
         if (grant_valid) begin
           grants++;
           if (expected.size() == 0) begin
@@ -538,6 +690,8 @@ module pbm_replenish_tb
                 ), 1'b0);
           void'(expected.pop_front());
         end
+      end
+      if (rst_ni) begin
         settled = ((cycle - last_decision) > deadline) && !decision_pending && !clear;
         if (settled) begin
           uncovered_checks++;
@@ -546,7 +700,7 @@ module pbm_replenish_tb
               check($sformatf("uncovered bit of queue %0d", q), 1'b0);
             end
           end
-          if (expected.size() == 0) begin
+          if ((expected.size() == 0) && !chosen_valid) begin
             check("idle with no decision in flight", idle);
           end
         end
@@ -564,7 +718,30 @@ module pbm_replenish_tb
           decision_pending = 1'b0;
           decide_lookahead();
         end else if (!lookahead) begin
+          if (chosen_valid && (cycle == chosen_cycle + LOW_LATENCY_DEADLINE)) begin
+            chosen_valid = 1'b0;
+            if (apply_now) begin
+              deficit[chosen_queue] -= block;
+              available[chosen_queue] -= block;
+              first_queue = chosen_queue + 1;
+              unsettled++;
+              low_latency_grants++;
+              if (cycle >= RATE_WARMUP) begin
+                rate_grants++;
+              end
+              if (SCENARIO == "tokens") begin
+                read_command_cycles.push_back(cycle + GRANT_TO_COMMAND);
+              end
+            end else begin
+              low_latency_drops++;
+            end
+          end
           decide_low_latency();
+          unsettled -= int'(read_taken) + int'(grant_settled);
+          if (grantless_valid) begin
+            deficit[grantless_queue] -= int'(grantless_cells);
+            available[grantless_queue] -= int'(grantless_cells);
+          end
         end
 
         if (request_valid) begin
@@ -608,6 +785,10 @@ module pbm_replenish_tb
              phantom_wins, grants);
     $display("flushes %0d, clears %0d, resets %0d, uncovered vector checked in %0d cycles",
              flushes, clears, resets, uncovered_checks);
+    if (!lookahead || MODE_SWITCH) begin
+      $display("low-latency choices granted %0d, dropped at apply %0d", low_latency_grants,
+               low_latency_drops);
+    end
     $display("leader appends at offsets -2..+2 from the grant, one group:   %0d %0d %0d %0d %0d",
              offset_bins[0][0], offset_bins[1][0], offset_bins[2][0], offset_bins[3][0],
              offset_bins[4][0]);
@@ -624,6 +805,13 @@ module pbm_replenish_tb
       end
     end
     check("no grant was made", grants != 0);
+    if (MIN_CELLS_PER_THOUSAND_CYCLES > 0) begin
+      real rate;
+      rate = real'(rate_grants * block) / real'(CYCLES - RATE_WARMUP);
+      $display("granted %.4f cells per cycle after cycle %0d, at least %.3f required", rate,
+               RATE_WARMUP, real'(MIN_CELLS_PER_THOUSAND_CYCLES) / 1000.0);
+      check("grant rate", rate * 1000.0 >= real'(MIN_CELLS_PER_THOUSAND_CYCLES));
+    end
     if (errors == 0) begin
       $display("PASS");
     end else begin
