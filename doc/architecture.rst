@@ -151,7 +151,9 @@ a cell passes through the steps below.
 
 Below the lazy-writeback threshold nothing is written, and cells move from
 tail to head only by transfers. In low-latency mode a queue with nothing in
-DRAM and a short head also transfers up to b cells without credit.
+DRAM, a short head and granted cells not yet requested below the head target
+also transfers up to b cells without a grant, and the replenisher counts
+them as granted.
 
 Unit messages
 -------------
@@ -204,6 +206,30 @@ a message is valid.
      - vector
      - Bit q is set while A(q) > C(q): the queue has real requests that no
        grant covers yet.
+   * - ``below_target``
+     - replenish to tail writer
+     - vector
+     - Bit q is set in low-latency mode while C(q) - A(q) is below the head
+       target, which a grantless transfer requires.
+   * - ``grantless``
+     - tail writer to replenish
+     - valid
+     - A grantless transfer of the queue went one cycle earlier, with its
+       number of cells (1 to b).
+   * - ``grantless_next``
+     - tail writer to replenish
+     - valid
+     - The queue of the transfer that may go in this cycle without a grant.
+   * - ``grant_settled``
+     - tail writer to replenish
+     - valid
+     - A grant was decided one cycle earlier as credit, a claim or a
+       discard, so it takes no read ID.
+   * - ``read_ids_free``, ``read_taken``
+     - mem_port to replenish
+     - level, valid
+     - Read IDs free now or within ``READ_ID_LEAD`` cycles of the next
+       cycle, and a read command taken, both registered from the same cycle.
    * - ``page_req``
      - tail writer to page_alloc
      - valid, ready
@@ -703,18 +729,53 @@ the lower number. A decision takes six or seven cycles, within the 8 and 16
 advance cycles of modes 0 and 1.
 
 **Low-latency mode.** In mode 2 the key is the deficit A(q) - C(q), largest
-first, and grants lead requests. A queue is eligible while it has cells not
-yet granted and its granted cells not yet requested, C(q) - A(q), are below
-the head target (40 cells, ``HEAD_TARGET_MODE2`` in the package). A queue
-with fewer than b cells not yet granted is eligible only while A(q) > C(q),
-so that grants ahead of the requests always move whole blocks. The
-decision timer counts only cycles in which a read ID is free, and a decision
-launches once b such cycles have passed since the last one, in a cycle with
-a free read ID and an eligible queue, so that the grant rate stays within
-what 32 read IDs can carry. The winner comes from the subtree of queues 0 to
-63, three stages deep, which fits the four-cycle loop. The deficits and the
-counts of cells not yet granted are flops. The README derives the head
-target and the head bound.
+first, and grants lead requests. C(q) counts the cells of grants and of
+grantless transfers. A queue is eligible while it has cells not yet granted
+and its granted cells not yet requested, C(q) - A(q), are below the head
+target (44 cells, ``HEAD_TARGET_MODE2`` in the package). A queue with fewer
+than b cells not yet granted is eligible only while A(q) > C(q), so that
+grants ahead of the requests always move whole blocks. The winner comes from
+the subtree of queues 0 to 63, three stages deep, which fits the four-cycle
+loop. The deficits and the counts of cells not yet granted are flops.
+
+**Read tokens.** A low-latency decision launches at least b cycles after the
+previous one, and only while the read IDs free by the time its read command
+can arrive outnumber the grants not yet settled. The read tracker counts an
+ID as free when it is free now or when its ARVALID was shown at least
+``READ_DEADLINE - READ_ID_LEAD`` (115) cycles ago, because the memory
+returns its last beat within 128 cycles of ARVALID. ``READ_ID_LEAD`` (13) is
+the shortest path from a launch to the read command at the tracker: 3
+tournament cycles and 10 from the grant. The tracker registers the count
+together with a pulse for every read command it takes. A grant is unsettled
+from the cycle it is applied until its read command is taken, or until the
+tail writer decides it as a credit grant, a claim or a discard
+(``grant_settled``). Every decision takes a token, because the replenisher
+does not know which queues have blocks in DRAM, and a grant that reads
+nothing returns its token four cycles after it is applied.
+
+Each block read holds its token from the launch until its ID is counted
+free again, 130 cycles at the memory's maximum latency: 13 to the read
+command, 1 to ARVALID, 115 until the ID's age reaches 115, and 1 to register
+the count. 32 tokens therefore carry one decision every 4.06 cycles,
+0.985 cells per cycle, above the 0.977 that use case 2 drains. A read
+command never waits for an ID while the memory keeps its contract.
+
+**Grantless transfers.** A queue with nothing in DRAM, a short head list and
+C(q) - A(q) below the head target (``below_target``) may move up to b cells
+from the tail without a grant. The tail writer reports each such transfer
+with its cell count one cycle later, and the replenisher adds the cells to
+C(q) and takes them from the cells not yet granted, as for a grant. No
+credit is recorded for it. A grant and a grantless transfer of one queue
+must not both pass the test against the head target without seeing each
+other, so two checks close the gap between them:
+
+- The tail writer sizes a transfer from ``below_target`` one cycle before
+  it goes, and a grantless transfer waits when a grant of its queue was
+  applied in the cycle between.
+- The replenisher drops a grant whose queue, counting a grantless transfer
+  reported in the same cycle, has reached the head target since the launch,
+  or whose grantless transfer is about to go (``grantless_next``). Such a
+  queue has nothing in DRAM, so the dropped grant would have read nothing.
 
 Bounds and latency
 ------------------
@@ -903,7 +964,12 @@ request is made at least as many cycles before it as the difference. Use case
      - 143
 
 The grant must therefore come at least 7 cycles before the request it
-covers, which the head target provides.
+covers, which the head target provides. The path holds at the memory's
+maximum latency as well, because the read tokens keep every read command
+from waiting for an ID. The head target also covers the wait of a decision
+for a token and the cells that back-to-back requests take faster than 32
+tokens can replace them. The README derives the target from these terms,
+and the head bound from the target.
 
 Flush and mode change
 ---------------------

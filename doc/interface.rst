@@ -685,9 +685,10 @@ high for 5 cycles from the cycle after the write. A write of a value above 2
 is refused like one that arrives while the block is busy, and so is a write
 during a mode change.
 
-The head target of low-latency mode (40 cells, see the README) has no
-register. The mode-2 head bound is derived for that value, and a larger
-target could fill the head SRAM.
+The head target of low-latency mode (44 cells, see the README) has no
+register. It covers the MDQF deficit, the scheduling and read paths, the
+wait for a read token and back-to-back requests. The mode-2 head bound is
+derived for that value, and a larger target could fill the head SRAM.
 
 The counters are 32 bits wide, count one per event and wrap to zero. None
 of them saturates. Only a reset clears them, and a mode change does not.
