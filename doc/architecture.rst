@@ -617,7 +617,15 @@ live, armed, unanswered record is older than the time-out age. A time-out
 sets the record's late flag. A later B with that ID is counted late and
 clears the flag, and any further one is a contract violation. After the
 first time-out ``write_cmd_ready`` stays low, while the records already
-taken go on to AW, W and B as before. A read command takes the lowest free read record, writes its
+taken go on to AW, W and B as before.
+
+A write command is taken no earlier than its second cycle on offer. Each
+record keeps its page and block, and a registered compare against every
+live record that has no B yet holds a command to a block still being
+written. AXI orders nothing between different IDs, so without the hold a
+page reused after a claim could see the older data land last. The compare
+sees every earlier record, because none can be taken while the command
+waits, and the wait costs nothing at b beats per command. A read command takes the lowest free read record, writes its
 slot list to the landing table in the next cycle, and enters a 2-entry AR
 FIFO. An R beat is
 registered as it is taken. In the next cycle it is checked against its record

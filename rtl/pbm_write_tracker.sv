@@ -69,6 +69,11 @@ module pbm_write_tracker
     logic [7:0] len;
   } address_entry_t;
 
+  typedef struct packed {
+    page_t       page;
+    page_block_t block;
+  } block_key_t;
+
   localparam pointer_t RECORD_LIMIT = pointer_t'(WRITE_RECORDS);
 
   // Mode geometry
@@ -122,15 +127,21 @@ module pbm_write_tracker
   assign head_index = record_t'(head_q);
 
   // Command intake
+  // A command is taken no earlier than its second cycle on offer, once the
+  // registered block compare has seen it. The compare then knows every
+  // earlier record, because none can be taken in between.
   logic address_push_ready;
   logic address_pop_valid;
   logic cmd_fire;
+  logic cmd_held_q;
+  logic block_busy_q;
   address_entry_t address_entry;
   logic [OFFSET_BITS-1:0] block_offset;
   logic [DRAM_SPAN_BITS-1:0] span;
+  block_key_t cmd_key;
 
   assign write_cmd_ready_o = !quarantine_i && !stopped_q && (record_count != RECORD_LIMIT) &&
-      address_push_ready;
+      address_push_ready && cmd_held_q && !block_busy_q;
   assign cmd_fire = write_cmd_valid_i && write_cmd_ready_o;
 
   // Form the block address by shifts
@@ -138,6 +149,8 @@ module pbm_write_tracker
   assign span = (DRAM_SPAN_BITS'(write_cmd_i.page) << OFFSET_BITS) | DRAM_SPAN_BITS'(block_offset);
   assign address_entry.addr = {dram_base_i, span};
   assign address_entry.len = burst_len;
+  assign cmd_key.page = write_cmd_i.page;
+  assign cmd_key.block = write_cmd_i.block;
 
   // Address channel
   address_entry_t address_head;
@@ -246,6 +259,8 @@ module pbm_write_tracker
   axi_resp_e resp_d[WRITE_RECORDS];
   queue_t queue_q[WRITE_RECORDS];
   queue_t queue_d[WRITE_RECORDS];
+  block_key_t key_q[WRITE_RECORDS];
+  block_key_t key_d[WRITE_RECORDS];
   stamp_t stamp_q[WRITE_RECORDS];
   stamp_t stamp_d[WRITE_RECORDS];
 
@@ -327,6 +342,7 @@ module pbm_write_tracker
     late_owed_d = late_owed_q;
     resp_d = resp_q;
     queue_d = queue_q;
+    key_d = key_q;
     stamp_d = stamp_q;
 
     // Take a record
@@ -337,6 +353,7 @@ module pbm_write_tracker
       w_done_d[tail_index] = 1'b0;
       responded_d[tail_index] = 1'b0;
       queue_d[tail_index] = write_cmd_i.queue;
+      key_d[tail_index] = cmd_key;
     end
 
     // Stamp the address and the last beat
@@ -387,6 +404,7 @@ module pbm_write_tracker
       for (int unsigned i = 0; i < WRITE_RECORDS; i++) begin
         resp_q[i]  <= RESP_OKAY;
         queue_q[i] <= '0;
+        key_q[i]   <= '0;
         stamp_q[i] <= '0;
       end
     end else begin
@@ -404,7 +422,32 @@ module pbm_write_tracker
       late_owed_q <= late_owed_d;
       resp_q <= resp_d;
       queue_q <= queue_d;
+      key_q <= key_d;
       stamp_q <= stamp_d;
+    end
+  end
+
+  // Hold a write to a busy block
+  // AXI orders nothing between IDs, so a write to the block of an earlier
+  // write still waiting for its B waits for that B.
+  logic [WRITE_RECORDS-1:0] unanswered;
+  logic [WRITE_RECORDS-1:0] same_block;
+
+  assign unanswered = live_q & ~responded_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WRITE_RECORDS; i++) begin
+      same_block[i] = key_q[i] == cmd_key;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_held_q   <= 1'b0;
+      block_busy_q <= 1'b0;
+    end else begin
+      cmd_held_q   <= write_cmd_valid_i && !write_cmd_ready_o;
+      block_busy_q <= (unanswered & same_block) != '0;
     end
   end
 
@@ -541,6 +584,25 @@ module pbm_write_tracker
   `PBM_ASSERT(stopped_sticky_a, stopped_q |=> stopped_q)
   `PBM_ASSERT_NEVER(cmd_after_stop_a, stopped_q && write_cmd_ready_o)
 
+  // Block hold
+  logic two_unanswered;
+
+  always_comb begin
+    two_unanswered = 1'b0;
+    for (int unsigned i = 0; i < WRITE_RECORDS; i++) begin
+      for (int unsigned j = i + 1; j < WRITE_RECORDS; j++) begin
+        two_unanswered = two_unanswered ||
+            (unanswered[i] && unanswered[j] && (key_q[i] == key_q[j]));
+      end
+    end
+  end
+
+  `PBM_ASSERT(cmd_stable_a,
+              write_cmd_valid_i && !write_cmd_ready_o |=> !write_cmd_valid_i || $stable(write_cmd_i
+                                                                                           ))
+  `PBM_ASSERT_NEVER(cmd_block_busy_a, cmd_fire && ((unanswered & same_block) != '0))
+  `PBM_ASSERT_NEVER(two_unanswered_a, two_unanswered)
+
   // IDs and responses
   `PBM_ASSERT(aw_id_free_a, m_axi_awvalid_o |-> live_q[aw_index] && !aw_done_q[aw_index])
   `PBM_ASSERT(b_match_record_a,
@@ -566,6 +628,7 @@ module pbm_write_tracker
   `PBM_COVER(answer_after_stop_c, stopped_q && b_match)
   `PBM_COVER(out_of_order_c, b_match && (b_index != head_index))
   `PBM_COVER(late_after_timeout_c, b_late)
+  `PBM_COVER(block_held_c, write_cmd_valid_i && cmd_held_q && block_busy_q && !stopped_q)
   `PBM_COVER(w_leads_aw_c, wlast_fire && !aw_done_q[wlast_index] && !aw_fire)
 
 endmodule

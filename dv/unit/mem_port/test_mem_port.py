@@ -501,8 +501,9 @@ class Writer:
             bench.fail(f"{count} writes outstanding")
         if not bench.check_ready_exact or self.stop_cycle is not None:
             return
-        if sample["cmd_ready"] != int(count < WRITE_RECORDS):
-            bench.fail(f"write_cmd_ready {sample['cmd_ready']} with {count} writes outstanding")
+        # A command may wait a cycle on offer, so only a full table is exact
+        if sample["cmd_ready"] and count >= WRITE_RECORDS:
+            bench.fail(f"write_cmd_ready with {count} writes outstanding")
         waiting = any(txn.beats_in_cycle is None for txn in self.txns)
         if sample["beat_ready"] != int(waiting):
             bench.fail(f"write_beat_ready {sample['beat_ready']} with beats awaited {waiting}")
@@ -820,6 +821,7 @@ class Shim:
         self.b_pending = []
         self.late_owed = set()
         self.b_out_of_order = 0
+        self.block_waits = []
         self.b_extra = []
         self.b_current = None
         self.read_order = deque()
@@ -1045,6 +1047,15 @@ class Shim:
         want = (bench.block_address(txn.page, txn.block), bench.b - 1, 7, 1)
         if fields != want:
             bench.fail(f"AW {fields}, expected {want}")
+        for earlier in self.write_order:
+            if earlier is txn:
+                break
+            same = (earlier.page, earlier.block) == (txn.page, txn.block)
+            answered = (earlier.b_cycle is not None and earlier.b_cycle < bench.cycle) or earlier.timeout_cycle is not None
+            if same and not answered:
+                bench.fail(f"AW of write {txn.serial} while write {earlier.serial} to its block has no response")
+        if any(earlier is not txn and (earlier.page, earlier.block) == (txn.page, txn.block) for earlier in self.write_order):
+            self.block_waits.append(txn)
         awid = word(dut.m_axi_awid_o)
         holder = self.id_holder(awid)
         if holder is not None:
@@ -1807,6 +1818,37 @@ async def write_responses_out_of_order(dut):
         bench.fail("a B in the cycle of its last W beat was not counted as a violation")
     if bench.shim.timeouts:
         bench.fail("a write timed out with every B inside its deadline")
+
+
+@cocotb.test()
+async def write_same_block_held(dut):
+    """A write to the block of an earlier write with no B yet is held until that B."""
+    bench = await setup(dut, "shoveler-block", 0)
+    bench.writer.cmd_idle_chance = 0.0
+    bench.shim.b_latency = (1, 10)
+    pairs = []
+    for index in range(4):
+        page, block = bench.new_position()
+        first = bench.writer.add(bench.random_queue(), page, block, {"latency": 40 + 5 * index})
+        for _ in range(index):
+            other_page, other_block = bench.new_position()
+            bench.writer.add(bench.random_queue(), other_page, other_block)
+        second = bench.writer.add(bench.random_queue(), page, block)
+        pairs.append((first, second))
+    await bench.drain()
+    for first, second in pairs:
+        bench.log.info(
+            "write %d answered at %s, write %d to its block sent on AW at %s",
+            first.serial,
+            first.b_cycle,
+            second.serial,
+            second.aw_cycle,
+        )
+        if second.aw_cycle is None:
+            bench.fail(f"write {second.serial} to a busy block was never sent")
+    if len(bench.shim.block_waits) != len(pairs):
+        bench.fail(f"{len(bench.shim.block_waits)} repeated blocks sent, expected {len(pairs)}")
+    bench.finish()
 
 
 @cocotb.test()
