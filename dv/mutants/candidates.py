@@ -11,6 +11,8 @@ SKIP = re.compile(
     r"^\s*(//|`|input\b|output\b|logic\b|typedef\b|localparam\b|parameter\b|import\b|module\b|"
     r"end|begin|case|default|\)|\.|[A-Za-z_][A-Za-z_0-9]*\s*:\s*assert|[A-Za-z_]+\s+u_)")
 
+ASSERTIONS = re.compile(r"^\s*// Assertions\s*$")
+
 
 def load_operators(path):
     operators = []
@@ -38,8 +40,14 @@ def main():
         return
     operators = load_operators(sys.argv[1])
     for path in sys.argv[2:]:
+        # Skip simulation-only checkers, and the assertion section that ends every module, whose
+        # helper signals feed assertions only
+        if path.endswith("_checker.sv"):
+            continue
         in_assertion = False
         for number, line in enumerate(open(path), start=1):
+            if ASSERTIONS.match(line):
+                break
             code = code_part(line)
             if "PBM_ASSERT" in code or "PBM_COVER" in code or "assert property" in code:
                 in_assertion = not code.rstrip().endswith(";") and not code.rstrip().endswith(")")
