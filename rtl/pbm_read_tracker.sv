@@ -502,6 +502,7 @@ module pbm_read_tracker
   `PBM_ASSERT_KNOWN(cmd_valid_known_a, read_cmd_valid_i)
   `PBM_ASSERT_NEVER(ar_quarantine_a, quarantine_i && m_axi_arvalid_o)
   `PBM_ASSERT(alloc_free_a, cmd_fire |-> available[alloc_id])
+  `PBM_ASSERT(taken_after_command_a, read_taken_o |-> $past(cmd_fire))
   `PBM_ASSERT(alloc_reuse_a, cmd_fire && !free[alloc_id] |-> complete && r_keep && reused_now)
   `PBM_ASSERT(pending_in_ring_a, $countones(pending) <= int'(ring_count))
   `PBM_ASSERT_NEVER(complete_open_a, complete && complete_open)

@@ -363,12 +363,16 @@ def light_uniform(queues, rng):
 async def fault_run(dut, name, mode, config, fill=6_000, enabled=None):
     """A light uniform run against a faulty memory, with irq_o enabled for the given error bits
     when they are given."""
-    async def enable_irq(env):
-        await env.write_register(REG_IRQ_ENABLE, enabled)
+    async def prepare(env):
+        if enabled is not None:
+            await env.write_register(REG_IRQ_ENABLE, enabled)
+        # Grantless transfers hold up to the head target of every mode 2 queue, which keeps
+        # the tail below the reset threshold at this load, so mode 2 writes back eagerly.
+        if mode == 2:
+            await env.write_register(REG_LAZY_THRESHOLD, 0)
 
     return await run_case(dut, seed_name(name, "rowan"), mode, light_uniform, 10_000, fill=fill,
-                          shim=config, fixed_delay=False,
-                          setup=None if enabled is None else enable_irq)
+                          shim=config, fixed_delay=False, setup=prepare)
 
 
 async def contract_fault(dut, name, config, counter, want):
