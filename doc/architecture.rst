@@ -260,7 +260,9 @@ a message is valid.
        transfers: the write's own BRESP, or ``timeout`` with SLVERR when its
        B missed the deadline. After the first time-out no new
        ``write_cmd`` is taken until reset, and every one already taken still
-       gets its own response.
+       gets its own response. Beats already in the write buffer for blocks
+       whose commands were never issued are then dropped, and their cells
+       are sent from the retained tail copies.
    * - ``append``
      - tail writer to head_egress
      - valid, ready

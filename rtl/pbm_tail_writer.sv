@@ -578,6 +578,7 @@ module pbm_tail_writer
       .push_tag_i        (write_data_tag),
       .push_data_i       (write_data),
       .command_valid_i   (write_cmd_valid_o && write_cmd_ready_i),
+      .stopped_i         (writes_stopped),
       .write_beat_valid_o(write_beat_valid_o),
       .write_beat_ready_i(write_beat_ready_i),
       .write_beat_o      (write_beat_o),

@@ -18,6 +18,7 @@ module pbm_write_buffer
     input cell_data_t push_data_i,
 
     input logic command_valid_i,
+    input logic stopped_i,
 
     output logic        write_beat_valid_o,
     input  logic        write_beat_ready_i,
@@ -44,6 +45,7 @@ module pbm_write_buffer
   logic out_last_q;
   logic fire;
   logic fetch;
+  logic discard;
   logic fetch_last;
   logic [WORD_BITS-1:0] read_word;
 
@@ -53,6 +55,12 @@ module pbm_write_buffer
   assign fire = out_valid_q && write_beat_ready_i;
   assign fetch = stored_q != '0 && commands_q != '0 && (!out_valid_q || fire);
   assign fetch_last = beat_q == beat_t'(block_cells_i - 1'b1);
+
+  // Drop beats that no command will follow
+  // Cells popped before writes stopped, for blocks whose commands were never
+  // issued, are discarded one per cycle. Their tail copies stay, and claims
+  // send them from there.
+  assign discard = stopped_i && commands_q == '0 && stored_q != '0;
 
   pbm_ram_1r1w #(
       .DEPTH(CELLS),
@@ -86,8 +94,8 @@ module pbm_write_buffer
       out_last_q    <= 1'b0;
     end else begin
       write_index_q <= write_index_q + index_t'(push_valid_i);
-      read_index_q <= read_index_q + index_t'(fetch);
-      stored_q <= stored_q + count_t'(push_valid_i) - count_t'(fetch);
+      read_index_q <= read_index_q + index_t'(fetch || discard);
+      stored_q <= stored_q + count_t'(push_valid_i) - count_t'(fetch || discard);
       commands_q <= commands_q + command_count_t'(command_valid_i)
           - command_count_t'(fetch && fetch_last);
       if (fetch) begin
@@ -113,6 +121,7 @@ module pbm_write_buffer
   // Assertions
   `PBM_ASSERT_NEVER(push_full_a, push_valid_i && stored_q == count_t'(CELLS) && !fetch)
   `PBM_ASSERT(stored_range_a, stored_q <= count_t'(CELLS))
+  `PBM_ASSERT_NEVER(command_after_stop_a, stopped_i && command_valid_i)
   `PBM_ASSERT_STABLE(beat_stable_a, write_beat_valid_o, write_beat_ready_i, write_beat_o)
   `PBM_ASSERT_KNOWN(beat_valid_known_a, write_beat_valid_o)
 

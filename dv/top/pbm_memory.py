@@ -341,16 +341,8 @@ class DramShim:
         self.read_sequence = 0
         self.write_addresses = deque()
         self.write_beats = deque()
-        self.write_burst = []
-        self.responses = []
-        self.write_ids = {}
-        self.timed_out_ids = set()
-        self.block_writes = {}
-        self.applied_until = None
-        self.last_in_order = None
-        self.answered_index = 0
+        self.clear_writes()
         self.stray_b = []
-        self.early_b = []
         self.write_count_total = 0
         self.writes_completed = 0
         self.write_latency_step = 0
@@ -893,10 +885,15 @@ class DramShim:
             self.b_source.clear()
         self.reads.clear()
         self.late_bursts = []
-        self.responses = []
         self.write_addresses.clear()
         self.write_beats.clear()
+        self.clear_writes()
+        self.new_counts()
+
+    def clear_writes(self):
+        """Forget every write in flight, as at reset."""
         self.write_burst = []
+        self.responses = []
         self.write_ids = {}
         self.timed_out_ids = set()
         self.block_writes = {}
@@ -904,7 +901,6 @@ class DramShim:
         self.last_in_order = None
         self.answered_index = 0
         self.early_b = []
-        self.new_counts()
 
     def leave_reset(self, now):
         # The reset is released just after the edge seen here, so the first cycle out of reset is the next one
