@@ -171,8 +171,9 @@ A second reading of the plan against the requirements found the cases below.
        carry a grant only every 4.06 cycles. The wait before AR grows by 2
        cycles every 32 grants and exceeds the margin.
      - missed target
-     - The mode-2 decision timer steps only while a read ID is free. The
-       head target is sized for the resulting rate. A read ID is free again
+     - The mode-2 decision timer steps only while a read ID is free (since
+       replaced by read tokens, DR-25). The head target is sized for the
+       resulting rate. A read ID is free again
        as the last beat of its read is checked, and reads retire in order
        through their own 64-entry ring, so an ID is held for 130 cycles at
        the maximum latency instead of 132.
@@ -308,3 +309,66 @@ The cases below were found while the design was built and tested.
        259 cells dropped and 53 misses, failing (known issue).
        ``top_dr3_bresp_*_during_claimed_transfer``,
        ``top_claimed_transfer_bresp_offsets``, ``top_uc1_*``: passing
+   * - DR-25
+     - Use case 2 fill-then-drain with every read's last beat at ARVALID +
+       128: a read ID is held 130 cycles, and each mode-2 decision needs b
+       cycles with a free ID, so 32N >= (130 + 4)k over N cycles and k
+       decisions. That caps decisions at 0.955 cells per cycle against
+       0.977 requested, and the drained queue falls behind without limit.
+       The memory model hid this by returning most reads at 64 cycles.
+     - head miss
+     - Read tokens replace the decision timer. A decision needs the read
+       IDs free by the time its read arrives to outnumber the grants not yet
+       settled, and decisions stay b cycles apart, which carries 0.985 cells
+       per cycle. Grantless transfers count as grants, so the mode-2 head
+       bound covers every cell, and the head target gains terms for the
+       token wait and for back-to-back requests (T = 44, bound 3,144). The
+       memory model's ``max`` setting returns reads on the latest schedule.
+     - ``replenish_mode2_tokens``, ``top_uc2_mode2_uniform``, ``_hot_spot``,
+       ``top_back_to_back_mode2_max``, ``top_dr12_*``, ``top_dr15_*``,
+       ``top_dr16_*``: passing, every read at 128 cycles.
+       ``top_uc2_mode2_fill_drain``: 321 head misses, failing (known issue)
+   * - DR-26
+     - Every write used AWID 0, so a lost write response was matched to a
+       later write and was found only when writes paused (cycle 2,724 for a
+       response dropped at cycle 1,300), and the cells of every block
+       written after it left with a status the testbench could not predict.
+     - late fatal status, wrong cell status
+     - Each outstanding write has its own AWID, the ring index of its
+       record. Responses are matched by ID in any order and applied in
+       write order, and each write times out at its own deadline. After a
+       time-out no new write is taken, and writes already taken are sent and
+       answered by ID. The specification gives the response window, late
+       and second responses, and the cells that leave poisoned.
+     - ``mem_port_write_timeout``, ``mem_port_write_ids``,
+       ``top_status_write_timeout_under_traffic`` and ``_mode0``,
+       ``top_status_write_late_response_under_traffic`` and ``_mode0``,
+       ``top_status_write_deadline_edge``,
+       ``top_status_stray_write_response``, ``top_memory_write_reorder``,
+       ``top_dr8_missing_write_response``: passing
+   * - DR-27
+     - With one AWID per write, a page released by the claim that drains
+       its chain can be allocated again while the claimed block's write
+       still waits for its B. The new owner's write to the same block has
+       another ID, AXI orders nothing between IDs, and the memory may commit
+       the old data last, so the new owner's cells leave with the old
+       queue's data and status ok.
+     - data corruption
+     - A write to the block address of an earlier write that has no B yet
+       is held until that B arrives. The memory model flags an AW to a
+       block whose earlier write has no response in every top-level run.
+     - ``mem_port_write_ids`` (a block written twice with the first B held
+       back), and the memory model check in
+       every top-level run: passing, and no run has made such an AW
+   * - DR-28
+     - Mode 2, a write response dropped under traffic (seed ``sorrel``): the
+       tail reader popped a block into the write buffer just before the
+       time-out, and its command was never issued. Its beats wait for a
+       command that never comes, so ``STATUS`` never shows idle after the
+       buffer drains, and no mode change is accepted until reset.
+     - hang (idle)
+     - Once writes have stopped, the write buffer drops beats that no
+       command will follow. The block's cells are sent from the retained
+       tail copies by claims.
+     - ``top_status_write_timeout_under_traffic`` (seeds ``juniper``,
+       ``sorrel``, ``quince``) and ``_mode0``: passing

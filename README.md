@@ -113,14 +113,15 @@ reordering random within the contract).
 | Head misses, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
 | Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
-| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision | 129 to 142 in the three mode 0 runs and 146 to 167 in the three mode 1 runs (other runs exceed L, see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
-| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,763 and 4,028 | `make test` (`top_uc1_*`) |
+| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision | 123 to 142 in the three mode 0 runs and 146 to 167 in the three mode 1 runs (other runs exceed L, see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
+| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,756 and 4,028 | `make test` (`top_uc1_*`) |
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
 | Claimed and re-read cells, use case 1, modes 0 and 1 | re-reads within the tail read port's spare 2.3% | at most 0.41% of cells claimed and 0.27% re-read (the fill-then-drain runs), none in the uniform and hot-spot runs | `make test` (`top_uc1_*`, the `claimed` lines) |
 | Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all three runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
 | Request-to-cell delay, use case 1, mode 2 | 136 cycles for every cell | every cell at 136 | `make test` (`top_uc1_mode2_*`) |
-| `HEAD_HIGH_WATER`, mode 2 | at most 2,888 (derived below) | 1,151 in use case 1, 2,780 in use case 2, 2,808 under output backpressure | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`) |
-| Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs (8,342 and 7,833 reads, all but 10 and 1 of them returned 64 cycles after ARVALID); the fill-then-drain run has 1 head miss (see Known issues) | `make test` (`top_uc2_mode2_*`) |
+| `HEAD_HIGH_WATER`, mode 2 | at most 3,144 (derived below) | 1,171 in use case 1, 3,003 in use case 2, 3,066 under output backpressure, 3,011 in the DR-12 run | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`, `top_dr12_*`) |
+| Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs (8,314 and 7,633 reads, every one returned 128 cycles after ARVALID, with write acceptance at its stall limit); the fill-then-drain run has 321 head misses (see Known issues) | `make test` (`top_uc2_mode2_*`) |
+| Request-to-cell delay, requests back to back for stretches of up to D cycles at 97.7% on average | every cell at its mode's fixed delay, no head miss | every cell at 3,804, 4,068 and 136 in modes 0, 1 and 2 (mode 2 with every read at 128 cycles); `HEAD_HIGH_WATER` 3,764, 4,048 and 3,009 | `make test` (`top_back_to_back_*`) |
 | Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.246 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 96,462 design signals changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
@@ -209,7 +210,10 @@ as it is made. A queue takes part while it has cells not yet granted and
 C(q) - A(q) is below the head target T, and the queue with the smallest
 C(q) - A(q) wins. The MDQF deficit of a queue is then T - (C(q) - A(q)), and
 T is chosen so that C(q) - A(q) stays at or above the slack that the grant
-path needs.
+path needs. Cells that the tail writer moves to the head without a grant (a
+grantless transfer of up to b cells of a queue with nothing in DRAM, a short
+head list and C(q) - A(q) below T) count in C(q) as well, in the cycle after
+they move.
 
 A queue with fewer than b cells not yet granted takes part only while it has
 a request that no grant covers (A(q) > C(q)). Its grant would move fewer than
@@ -227,7 +231,9 @@ such a request moves cells from the tail, which takes far less than the
 | The replenisher counts a request one cycle after it is accepted | 1 |
 | Tournament lag: a decision samples its keys at launch and is applied 3 cycles later, at most b requests are missed | 4 |
 | Grant path: from grant to TVALID takes 143 cycles, 7 more than the request-to-cell delay, and at most one request arrives per cycle | 7 |
-| Sum, rounded up to T | 37, T = 40 |
+| Token wait: a due decision that finds no read token waits for the next one, which loses at most one decision in any stretch | 4 |
+| Back-to-back requests: one per cycle for up to D = 132 cycles while averaging 97.7%, against at most 0.985 cells per cycle from the tokens, (1 - 0.985) x 132 = 2.0 | 2 |
+| Sum, rounded up to a multiple of b | 43, T = 44 |
 
 With C(q) - A(q) at 7 or more when a request is accepted, the grant that
 covers it was made at least 7 cycles earlier, so its cell reaches TVALID
@@ -237,28 +243,32 @@ append ring, reservation, AR issue), 128 cycles of memory latency, and 4
 cycles from the last R beat (landing, then the egress data stage takes the
 landing directly when the cell is already due).
 
-The decision timer steps only in cycles with a free read ID (DR-16). A read
-ID is taken when its read command is accepted and is free again in the cycle
-that the last beat of its read is checked, whether or not earlier reads have
-retired. At the memory's maximum latency an ID is therefore held for 130
-cycles: 1 to ARVALID, 128 to the last beat, and 1 to check it. 32 IDs then
-carry one block every 4.06 cycles, and at 97.7% load 3.97 requests arrive per
-decision, fewer than b, so the deficit bound holds at this rate and T needs no
-further term. An ID held until its read had retired, as before, was held for
-132 cycles, and 32 IDs carried only 0.970 cells per cycle. In the use case 2
-and DR-16 runs the shortest time from a last R beat to the next ARVALID with
-the same ID is 2 cycles (`make test`, `top_uc2_mode2_*`, the `last R beat to
-the next ARVALID` line).
+Decisions are paced by read tokens. A decision is launched at least b cycles
+after the previous one, and only while the read IDs that will be free when
+its read command arrives outnumber the grants not yet settled. The read
+tracker counts an ID as free once its ARVALID was shown 115 cycles ago,
+because its last beat comes within 128 cycles and the read command of a new
+decision reaches the tracker at least 13 cycles after the launch. A grant
+settles when its read command is taken, or when the tail writer decides it
+as credit, a claim or a discard. At the memory's maximum latency a token is
+held for 130 cycles from the launch, so 32 tokens carry one decision every
+4.06 cycles, 0.985 cells per cycle, and no read command waits for an ID. A
+timer that counted only cycles with a free ID, as used before, capped
+decisions at 32 x 4 / 134 = 0.955 cells per cycle, below the 0.977 that a
+queue drained at line rate needs (DR-25).
 
-A grant is made only while C(q) - A(q) is below T, so each queue holds at
-most T + b - 1 granted cells not yet requested, slots reserved for reads in
-flight included. Cells whose requests wait in the delay line or in egress
-add at most D + 4 = 136 cells. The head bound is therefore
-Q(T + b - 1) + D + 4 = 64 x 43 + 136 = 2,888 cells, within the 4,096-cell
-head SRAM. The bound is an argument, not a proof, and the testbench checks
-`HEAD_HIGH_WATER` against it in every mode-2 run. Cells that the tail writer
-moves to the head ahead of a grant are not counted in C(q) until a later
-grant repays them, so the argument does not cover them (see Known issues).
+A grant is applied only while C(q) - A(q), counting every grantless
+transfer reported up to that cycle, is below T. A grantless transfer goes
+only while C(q) - A(q), counting every grant applied up to that cycle, is
+below T. The replenisher drops a grant whose queue has a grantless transfer
+about to go, and the tail writer holds back a grantless transfer of a queue
+granted in the cycle before. Each queue therefore holds at most T + b - 1
+cells not yet requested, whether they came with a grant or without, slots
+reserved for reads in flight included. Cells whose requests wait in the
+delay line or in egress add at most D + 4 = 136 cells. The head bound is
+therefore Q(T + b - 1) + D + 4 = 64 x 47 + 136 = 3,144 cells, within the
+4,096-cell head SRAM. The bound is an argument, not a proof, and the
+testbench checks `HEAD_HIGH_WATER` against it in every mode-2 run.
 
 ### Tail bound
 
@@ -320,44 +330,21 @@ Every item below is open. Each failing test stays in the suite, marked in its
 `tests.toml` as a known failure with its reason, so `make test` reports it on
 the `known failures` line without failing.
 
-- The specification does not say how the cells of a block whose write
-  response never came leave. The design reads the block back and sends its
-  cells poisoned (`top_dr8_missing_write_response`), and the testbench
-  accepts either status for those cells.
-- In mode 2, with deep backlogs drained one queue at a time at 97.7%
-  (`top_uc2_mode2_fill_drain`, seed `birch`), one request sees a head miss,
-  9 cycles late (output 6,342 of queue 37, requested at cycle 14,526), and
-  the 131 cells behind it leave at 145 cycles. The read IDs are not the
-  cause. After the quiet time that follows reset no cycle of the run was
-  without a free read ID, and IDs were taken again 2 to 6,200 cycles after
-  their last beats. The memory model returns 6,308 of the 6,373 reads 64
-  cycles after ARVALID, because it keeps a 64-cycle reserve once bursts
-  queue up, so this run does not hold reads at 128 cycles. Traces of the six
-  misses that the run showed before partial grants were held back found two
-  effects. MDQF gave 15% of its decisions to drained queues with one new
-  cell each, and the queue being drained fell short of decisions (fixed, see
-  "Low-latency mode"). The head append stream also keeps allocation order
-  and carries one transferred cell per cycle, so at each change of drained
-  queue the new queue's block reservations waited up to 45 cycles behind the
-  cells that the old queue's last grants move from the tail. Egress takes a
-  block reservation at most every 4 cycles, 4.46 cycles apart on average in
-  this run. The remaining miss has not been traced.
-- The mode-2 head bound of 2,888 cells counts granted cells only. A queue
-  with nothing in DRAM and fewer than T cells in its head list also takes up
-  to b cells from the tail ahead of any grant, which the tail writer records
-  as negative credit and a later grant repays. While the queue stays out of
-  DRAM this is covered. Such a transfer starts with fewer than T cells of the
-  queue in the head, a grant that repays the debt moves only the cells beyond
-  it, and once the debt is repaid C(q) - A(q) bounds the queue's cells again,
-  so the queue holds at most T + b - 1 cells not yet requested. Reasoning
-  finds two cases that the bound does not cover: cells of a credit transfer
-  that are still on their way to the head when the grantless transfer starts
-  (up to b more), and a queue that is written back to DRAM while it still
-  owes credit, whose next grants read blocks while the debt stays. Counting
-  grantless transfers as grants in the replenisher, with no negative credit
-  in the tail writer, would remove both. The testbench checks
-  `HEAD_HIGH_WATER` against 2,888 in every mode-2 run, and the highest
-  measured value is 2,808 (`top_backpressure_mode2`).
+- In mode 2, with deep backlogs drained one queue at a time at 97.7% and
+  every read returned 128 cycles after ARVALID (`top_uc2_mode2_fill_drain`,
+  seed `birch`), 321 requests see a head miss by cycle 20,007, where the run
+  stops at 200 failures. The first is queue 15 at cycle 10,390, 2 cycles
+  late, and delays reach 169 cycles. The read tokens are not the cause. A
+  probe of a copy of the design found that no read command waited for an
+  ID, and that tokens held back no decision before the first miss. From a
+  block decision to its read command took over 20 cycles for 1,651 of 1,720
+  reads, and up to 76, where "Low-latency mode" budgets 11 cycles from
+  grant to ARVALID, and egress
+  refused head appends 4,477 times by cycle 20,000. The block reservations
+  wait behind the head slot group refill and behind transferred cells in
+  the append order, which a reservation made at allocation with an out of
+  order fill would remove. Before the memory model returned reads at 128
+  cycles, this run had one miss.
 - The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
   request-to-cell delay, and the head target covers the difference. The
   10 cycles from a grant to its read command were not shortened, and with
@@ -391,6 +378,8 @@ the `known failures` line without failing.
   | `top_dr17_write_stalls_full_tail_mode1` | 3,177 | 5,636 | 3,171 from grant to head append |
   | `top_tail_claims_every_queue_chased` | 3,807 | 11,171 | 3,801 from grant to head append |
   | `top_mode_change_all_transitions` | 219 | 11 | block cell, 85 from grant to reservation and 127 from read command to landing |
+  | `top_back_to_back_mode0` | 273 | 14 | transferred cell |
+  | `top_back_to_back_mode1` | 1,079 | 1,918 | transferred cell |
 
   The figures are the design's. The checker counts request events only, so
   cycles in which egress backpressure holds the line add nothing. It
@@ -459,25 +448,38 @@ the `known failures` line without failing.
   that sweep runs in modes 0 and 1 only. No counter can be written, so
   `top_status_counters_wrap` presets the counter flops to 0xFFFFFFFF through
   the testbench hierarchy and checks that each wraps to zero at its next
-  event. Its run has no write time-out (see the write time-out item
-  below), so `WRITE_TIMEOUTS` is only seen to hold the preset, and
-  `DROP_TAIL_OVERFLOW`, `DROP_BUFFER_FULL` and `HEAD_MISSES` are not
+  event. `DROP_TAIL_OVERFLOW`, `DROP_BUFFER_FULL` and `HEAD_MISSES` are not
   preset, because the testbench polls them for losses. No run within the
   memory contract makes a head miss on demand, so `top_status_head_miss`
   takes one from a memory that drops 32 reads and leaves no read ID free.
-  `ERROR_STATUS` bits 4 and 5 are not timed against their events.
-- A write time-out under traffic comes late. When the memory drops one
-  write response while writes go on
-  (`top_status_write_timeout_under_traffic` in mode 2 and `_mode0` in mode
-  0, seed `juniper`, 16 queues at 50% load), the design matches the later
-  responses to earlier writes, as every write uses AWID 0, and times out
-  only when the writes pause (cycle 2,724 for a response dropped at cycle
-  1,300 in mode 2, and 1,756 for one dropped at 1,232 in mode 0). After the
-  time-out, every write already begun on AW or W is finished on both
-  channels and no other write is issued. The testbench accepts either
-  status for the cells of every block written after the lost response, and
-  does not check `LATE_RESPONSES` in these runs, because it cannot tell
-  which write the design holds the response to have missed.
+  The specification gives no exact cycle for a read time-out, so the
+  `_cycle` test accepts its `ERROR_STATUS` bit 4 from AR + 145 or AR + 146
+  on, each within the two-cycle window. It also gives no bound on how late
+  a write taken before a write time-out reaches AW, and the time-out runs
+  accept such an AW within 16 cycles of the time-out.
+- A write to the block address of an earlier write that has no response yet
+  waits for that response, up to 80 cycles, and holds every later write
+  behind it. This happens only when a page released by a claim is allocated
+  again while the claimed block's write is out, which no run has shown
+  (the memory model flags every such AW). The tail bound has no term for
+  the hold. By reasoning, one hold adds at most 80 cycles of arrivals,
+  about 78 cells, which fits the 94 cells spare in mode 1 but not two holds
+  in one write round trip.
+- The memory model's `max` read setting returns every read 128 cycles
+  after ARVALID while the reads it has seen are spread out. Once the
+  design's reads would queue even in a memory that answers at once, it
+  keeps a reserve of that queue plus two bursts, because a schedule that
+  knows nothing of later reads cannot be both the latest and safe. In the
+  mode 2 runs with this setting every read came back at exactly 128 cycles.
+  The first bunch of reads after a long spread-out stretch could still make
+  the model late, and the testbench would then fail the run with "testbench
+  memory model late".
+- The read tracker counts a read ID as free for a token 13 cycles before
+  its read can end (`READ_ID_LEAD`), from the documented 3 tournament cycles
+  and 10 cycles from grant to read command. That path has not been
+  measured. If it is shorter, a read command waits a few cycles for its ID.
+- `pbm_tail_writer.sv` has grown to 736 lines, past the 600 lines at which a
+  file should be split.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
