@@ -7,6 +7,8 @@ import argparse
 import concurrent.futures
 import fcntl
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import re
@@ -24,6 +26,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 BUILD_ROOT = ROOT / "build" / "tests"
+SECONDS_TABLE = DV / "run_seconds.tsv"
 MAX_BUILDS = 2
 BUILD_TIMEOUT = 1800
 TAIL_LINES = 15
@@ -32,7 +35,10 @@ COMMON_KEYS = {"name", "kind", "sources", "top", "defines", "parameters", "timeo
 KIND_KEYS = {"sv": set(), "cocotb": {"module", "testcase", "env"}, "pytest": {"module"}}
 REQUIRED_KEYS = {"name", "kind", "sources", "top", "timeout"}
 
-VERILATOR_FLAGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+# Split the generated C++ finely, so that the files compile in parallel and a
+# mutant leaves most of them, and their ccache entries, unchanged.
+SPLIT_FLAGS = ["--output-split", "5000", "--output-split-cfuncs", "5000"]
+VERILATOR_FLAGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + SPLIT_FLAGS
 SV_FLAGS = ["--binary", "--timing"] + VERILATOR_FLAGS
 COCOTB_FLAGS = ["--timing"] + VERILATOR_FLAGS
 
@@ -77,6 +83,7 @@ class Test:
 
     def build_key(self) -> str:
         description = {
+            "flags": SV_FLAGS if self.kind == "sv" else COCOTB_FLAGS,
             "kind": self.kind,
             "top": self.top,
             "files": self.files,
@@ -330,6 +337,70 @@ class FileLock:
         self.handle.close()
 
 
+class Slots:
+    """Grant at most count slots at once, the heaviest waiter first.
+
+    When PBM_RUN_SLOTS names a folder, a slot is also one of the lock files
+    there, one per core, so that every runner of a CI job draws from one pool.
+    """
+
+    def __init__(self, count: int):
+        self.count = count
+        self.held = 0
+        self.condition = threading.Condition()
+        self.waiting: list[tuple[float, int]] = []
+        self.order = itertools.count()
+        folder = os.environ.get("PBM_RUN_SLOTS")
+        self.files: list[Path] = []
+        self.open: dict[Path, object] = {}
+        if folder:
+            Path(folder).mkdir(parents=True, exist_ok=True)
+            self.files = [Path(folder) / f"{index}.lock" for index in range(os.cpu_count() or 1)]
+
+    def _take(self) -> Path | None:
+        if self.held >= self.count:
+            return None
+        if not self.files:
+            self.held += 1
+            return ROOT
+        for path in self.files:
+            if path in self.open:
+                continue
+            handle = path.open("w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            self.open[path] = handle
+            self.held += 1
+            return path
+        return None
+
+    def acquire(self, weight: float) -> Path:
+        with self.condition:
+            ticket = (-weight, next(self.order))
+            heapq.heappush(self.waiting, ticket)
+            while True:
+                if self.waiting[0] == ticket:
+                    slot = self._take()
+                    if slot is not None:
+                        heapq.heappop(self.waiting)
+                        self.condition.notify_all()
+                        return slot
+                # Other runners free their lock files unseen, so look again now and then
+                self.condition.wait(timeout=1.0 if self.files else None)
+
+    def release(self, slot: Path) -> None:
+        with self.condition:
+            handle = self.open.pop(slot, None)
+            if handle is not None:
+                fcntl.flock(handle, fcntl.LOCK_UN)
+                handle.close()
+            self.held -= 1
+            self.condition.notify_all()
+
+
 # Builds
 
 
@@ -350,26 +421,34 @@ class BuildState:
 
 
 class Builds:
-    def __init__(self, build_jobs: int, build_timeout: float):
+    def __init__(self, build_jobs: int, build_timeout: float, slots: Slots | None = None):
         self.build_jobs = build_jobs
         self.build_timeout = build_timeout
         self.lock = threading.Lock()
         self.states: dict[str, BuildState] = {}
-        self.slots = threading.Semaphore(MAX_BUILDS)
+        self.slots = Slots(MAX_BUILDS)
+        self.run_slots = slots or Slots(MAX_BUILDS)
 
-    def get(self, test: Test) -> tuple[bool, str, Path]:
+    def get(self, test: Test, weight: float = 0.0) -> tuple[bool, str, Path]:
+        """Build the test's design once per runner; the heaviest waiting build goes first."""
         key = test.build_key()
         directory = BUILD_ROOT / key
         with self.lock:
             state = self.states.setdefault(key, BuildState())
         with state.lock:
             if not state.done:
-                with self.slots, FileLock(directory / ".lock"):
-                    say(f"build  {key} {test.kind} {test.top} (for {test.name})")
-                    start = time.monotonic()
-                    state.ok, state.detail = self.build(test, directory)
-                    result = "done" if state.ok else "FAILED"
-                    say(f"build  {key} {result} {time.monotonic() - start:.1f}s")
+                build_slot = self.slots.acquire(weight)
+                run_slot = self.run_slots.acquire(float("inf"))
+                try:
+                    with FileLock(directory / ".lock"):
+                        say(f"build  {key} {test.kind} {test.top} (for {test.name})")
+                        start = time.monotonic()
+                        state.ok, state.detail = self.build(test, directory)
+                        result = "done" if state.ok else "FAILED"
+                        say(f"build  {key} {result} {time.monotonic() - start:.1f}s")
+                finally:
+                    self.run_slots.release(run_slot)
+                    self.slots.release(build_slot)
                 state.done = True
         return state.ok, state.detail, directory
 
@@ -423,6 +502,22 @@ class Builds:
         return True, ""
 
 
+def share_objects() -> bool:
+    """Let every build, the mutants' included, compile through one ccache."""
+    if not shutil.which("ccache"):
+        return False
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+
+    # Compile without Verilator's precompiled header. GCC writes it
+    # differently on every build, so ccache would miss on every file
+    # that includes it.
+    if "VK_PCH_I_FAST=" not in os.environ.get("MAKEFLAGS", ""):
+        os.environ["MAKEFLAGS"] = (os.environ.get("MAKEFLAGS", "") + " VK_PCH_I_FAST= VK_PCH_I_SLOW=").strip()
+    return True
+
+
 # Runs
 
 
@@ -469,17 +564,22 @@ def cocotb_verdict(log: Path, results: Path, status: int, testcase: list[str] | 
     return True, ""
 
 
-def run_once(test: Test, seed: str | None, builds: Builds) -> Result:
+def run_once(test: Test, seed: str | None, builds: Builds, slots: Slots, weight: float) -> Result:
     label = f"{test.name} {seed}" if seed else test.name
-    say(f"start  {label}")
     start = time.monotonic()
 
     try:
-        ok, detail, build_dir = (True, "", ROOT) if test.kind == "pytest" else builds.get(test)
+        ok, detail, build_dir = (True, "", ROOT) if test.kind == "pytest" else builds.get(test, weight)
         if not ok:
             outcome, message = BUILD_ERROR, detail
         else:
-            outcome, message = execute(test, seed, build_dir)
+            slot = slots.acquire(weight)
+            try:
+                say(f"start  {label}")
+                start = time.monotonic()
+                outcome, message = execute(test, seed, build_dir)
+            finally:
+                slots.release(slot)
     except Exception as error:  # a runner fault fails the run instead of stopping the others
         outcome, message = CRASH, f"runner error: {error!r}"
     seconds = time.monotonic() - start
@@ -587,6 +687,39 @@ def cocotb_step(spec_file: Path) -> int:
     return 0
 
 
+# Order
+
+
+def run_label(name: str, seed: str | None) -> str:
+    return f"{name} {seed or '-'}"
+
+
+def read_seconds() -> dict[str, float]:
+    """Measured seconds of each run from the committed table, if there is one."""
+    seconds: dict[str, float] = {}
+    if SECONDS_TABLE.is_file():
+        for line in SECONDS_TABLE.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, seed, value = line.split("\t")
+                seconds[run_label(name, None if seed == "-" else seed)] = float(value)
+    return seconds
+
+
+def write_seconds(results: list[Result]) -> None:
+    """Merge the seconds of this runner's runs into the committed table."""
+    seconds = read_seconds()
+    for result in results:
+        if result.outcome not in (BUILD_ERROR, CONFIG_ERROR):
+            seconds[run_label(result.name, result.seed)] = result.seconds
+    lines = ["# Seconds each run took, written by dv/run_tests.py --record-seconds.",
+             "# The runner starts the runs with the most seconds first, and a run",
+             "# missing here by its time-out. Regenerate after adding long tests."]
+    for label, value in sorted(seconds.items()):
+        name, seed = label.split(" ")
+        lines.append(f"{name}\t{seed}\t{value:.0f}")
+    SECONDS_TABLE.write_text("\n".join(lines) + "\n")
+
+
 # Report
 
 
@@ -631,6 +764,8 @@ def main() -> int:
     parser.add_argument("-j", type=int, default=os.cpu_count() or 1, metavar="N", help="runs at once")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--build-timeout", type=float, default=BUILD_TIMEOUT, metavar="SECONDS")
+    parser.add_argument("--record-seconds", action="store_true",
+                        help=f"write the seconds of each run to {SECONDS_TABLE.relative_to(ROOT)}")
     parser.add_argument("--cocotb-step", type=Path, help=argparse.SUPPRESS)
     args = parser.parse_args()
 
@@ -657,21 +792,29 @@ def main() -> int:
 
     jobs = max(1, args.j)
     cores = os.cpu_count() or 1
-    builds = Builds(build_jobs=max(1, cores // MAX_BUILDS), build_timeout=args.build_timeout)
+    slots = Slots(jobs)
+    builds = Builds(build_jobs=cores, build_timeout=args.build_timeout, slots=slots)
+    share_objects()
 
-    # Reuse compiled objects across builds that differ in a few modules
-    if shutil.which("ccache"):
-        os.environ.setdefault("OBJCACHE", "ccache")
-        os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-    runs = [(test, seed) for test in tests for seed in test.seeds]
-    say(f"running {len(runs)} runs of {len(tests)} tests, {jobs} at once")
+    # Start the longest runs first, by measured seconds or else by time-out
+    measured = read_seconds()
+    runs = [(test, seed, measured.get(run_label(test.name, seed), test.timeout))
+            for test in tests for seed in test.seeds]
+    runs.sort(key=lambda run: -run[2])
+    shared = f", slots shared through {os.environ['PBM_RUN_SLOTS']}" if slots.files else ""
+    say(f"running {len(runs)} runs of {len(tests)} tests, {jobs} at once{shared}")
 
+    start = time.monotonic()
     results: list[Result] = list(errors)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_once, test, seed, builds) for test, seed in runs]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(runs))) as pool:
+        futures = [pool.submit(run_once, test, seed, builds, slots, weight) for test, seed, weight in runs]
         for future in concurrent.futures.as_completed(futures):
             results.append(future.result())
-    return report(results)
+    status = report(results)
+    print(f"wall time: {time.monotonic() - start:.0f}s")
+    if args.record_seconds:
+        write_seconds(results)
+    return status
 
 
 if __name__ == "__main__":

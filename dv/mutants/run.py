@@ -33,21 +33,6 @@ def say(message):
         print(message, flush=True)
 
 
-def share_objects():
-    """Let every build, the mutants' included, compile through one ccache."""
-    if not shutil.which("ccache"):
-        return False
-    os.environ.setdefault("OBJCACHE", "ccache")
-    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
-
-    # Compile without Verilator's precompiled header. GCC writes it
-    # differently on every build, so ccache would miss on every file
-    # that includes it.
-    os.environ["MAKEFLAGS"] = (os.environ.get("MAKEFLAGS", "") + " VK_PCH_I_FAST= VK_PCH_I_SLOW=").strip()
-    return True
-
-
 def can_mount():
     probe = subprocess.run(["unshare", "--mount", "--propagation", "private", "true"],
                            capture_output=True)
@@ -141,8 +126,7 @@ def verdict(ends, expected):
 def build_only(pattern):
     """Build each matching test's design once, without running it."""
     tests, _ = run_tests.discover()
-    builds = run_tests.Builds(build_jobs=max(1, (os.cpu_count() or 1) // run_tests.MAX_BUILDS),
-                              build_timeout=BUILD_TIMEOUT)
+    builds = run_tests.Builds(build_jobs=os.cpu_count() or 1, build_timeout=BUILD_TIMEOUT)
     keys = {}
     for test in tests:
         if test.kind != "pytest" and re.search(pattern, test.name):
@@ -153,15 +137,15 @@ def build_only(pattern):
 
 
 def build_unmutated(pattern, mounted):
-    """Build the unmutated design where the mutants build, so ccache holds its objects."""
+    """Build the unmutated design in the tree's own build folder.
+
+    The mutants' mounts put their folders at the same paths, so ccache serves
+    them every object a fault leaves alone, and make test finds these builds
+    up to date.
+    """
     if not mounted:
         return True
-    copy = WORK / "unmutated"
-    shutil.rmtree(copy / "rtl", ignore_errors=True)
-    shutil.copytree(RTL, copy / "rtl")
-    (copy / "tests").mkdir(parents=True, exist_ok=True)
-    command, cwd = in_copy(copy, [sys.executable, "dv/mutants/run.py", "--build-only", pattern], mounted)
-    return subprocess.run(command, cwd=cwd).returncode == 0
+    return build_only(pattern) == 0
 
 
 def main():
@@ -169,10 +153,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids to run; default every row with a test")
     parser.add_argument("--against", metavar="REGEX", help="run the given rows against every matching test")
     parser.add_argument("-j", type=int, default=4, metavar="N", help="mutants at once")
-    parser.add_argument("--build-only", metavar="REGEX", help=argparse.SUPPRESS)
     arguments = parser.parse_args()
-    if arguments.build_only:
-        return build_only(arguments.build_only)
 
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
     tests, errors = run_tests.discover()
@@ -218,7 +199,7 @@ def main():
         elif not arguments.against and plan[row["id"]][0].xfail:
             verdicts[row["id"]] = f"REFUSED ({row['test']} is marked xfail)"
 
-    mounted = share_objects() and can_mount()
+    mounted = run_tests.share_objects() and can_mount()
     start = time.monotonic()
     needed = sorted({test.name for row in selected for test in plan[row["id"]]})
     print(f"mutants: {len(selected)} rows, {max(1, arguments.j)} at once, "
