@@ -35,9 +35,11 @@ COMMON_KEYS = {"name", "kind", "sources", "top", "defines", "parameters", "timeo
 KIND_KEYS = {"sv": set(), "cocotb": {"module", "testcase", "env"}, "pytest": {"module"}}
 REQUIRED_KEYS = {"name", "kind", "sources", "top", "timeout"}
 
-# Split the generated C++ finely, so that the files compile in parallel and a
-# mutant leaves most of them, and their ccache entries, unchanged.
-SPLIT_FLAGS = ["--output-split", "5000", "--output-split-cfuncs", "5000"]
+# Split the generated C++ into files that compile in parallel, and its largest
+# functions so that no one file holds up the build. Finer files cost more in
+# all: each one parses the whole model header again, as the precompiled header
+# is left out for ccache.
+SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "10000"]
 VERILATOR_FLAGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + SPLIT_FLAGS
 SV_FLAGS = ["--binary", "--timing"] + VERILATOR_FLAGS
 COCOTB_FLAGS = ["--timing"] + VERILATOR_FLAGS
