@@ -795,7 +795,7 @@ def main() -> int:
     jobs = max(1, args.j)
     cores = os.cpu_count() or 1
     slots = Slots(jobs)
-    builds = Builds(build_jobs=cores, build_timeout=args.build_timeout, slots=slots)
+    builds = Builds(build_jobs=max(1, cores // MAX_BUILDS), build_timeout=args.build_timeout, slots=slots)
     share_objects()
 
     # Start the longest runs first, by measured seconds or else by time-out

@@ -126,7 +126,8 @@ def verdict(ends, expected):
 def build_only(pattern):
     """Build each matching test's design once, without running it."""
     tests, _ = run_tests.discover()
-    builds = run_tests.Builds(build_jobs=os.cpu_count() or 1, build_timeout=BUILD_TIMEOUT)
+    builds = run_tests.Builds(build_jobs=max(1, (os.cpu_count() or 1) // run_tests.MAX_BUILDS),
+                              build_timeout=BUILD_TIMEOUT)
     keys = {}
     for test in tests:
         if test.kind != "pytest" and re.search(pattern, test.name):
