@@ -696,30 +696,31 @@ def run_label(name: str, seed: str | None) -> str:
     return f"{name} {seed or '-'}"
 
 
-def read_seconds() -> dict[str, float]:
-    """Measured seconds of each run from the committed table, if there is one."""
+def read_seconds(path: Path) -> dict[str, float]:
+    """Seconds of each run from a table written by write_seconds."""
     seconds: dict[str, float] = {}
-    if SECONDS_TABLE.is_file():
-        for line in SECONDS_TABLE.read_text().splitlines():
+    if path.is_file():
+        for line in path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 name, seed, value = line.split("\t")
                 seconds[run_label(name, None if seed == "-" else seed)] = float(value)
     return seconds
 
 
-def write_seconds(results: list[Result]) -> None:
-    """Merge the seconds of this runner's runs into the committed table."""
-    seconds = read_seconds()
+def write_seconds(results: list[Result], path: Path) -> None:
+    """Merge the seconds of this runner's runs into the table at path."""
+    seconds = read_seconds(path)
     for result in results:
         if result.outcome not in (BUILD_ERROR, CONFIG_ERROR):
             seconds[run_label(result.name, result.seed)] = result.seconds
-    lines = ["# Seconds each run took, written by dv/run_tests.py --record-seconds.",
-             "# The runner starts the runs with the most seconds first, and a run",
-             "# missing here by its time-out. Regenerate after adding long tests."]
+    lines = ["# Seconds each run took, written by dv/run_tests.py to build/tests/run_seconds.tsv.",
+             f"# A copy at {SECONDS_TABLE.relative_to(ROOT)} sets the order in which the runs start,",
+             "# the most seconds first, and a run missing there is placed by its time-out."]
     for label, value in sorted(seconds.items()):
         name, seed = label.split(" ")
         lines.append(f"{name}\t{seed}\t{value:.0f}")
-    SECONDS_TABLE.write_text("\n".join(lines) + "\n")
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("\n".join(lines) + "\n")
 
 
 # Report
@@ -766,8 +767,6 @@ def main() -> int:
     parser.add_argument("-j", type=int, default=os.cpu_count() or 1, metavar="N", help="runs at once")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--build-timeout", type=float, default=BUILD_TIMEOUT, metavar="SECONDS")
-    parser.add_argument("--record-seconds", action="store_true",
-                        help=f"write the seconds of each run to {SECONDS_TABLE.relative_to(ROOT)}")
     parser.add_argument("--cocotb-step", type=Path, help=argparse.SUPPRESS)
     args = parser.parse_args()
 
@@ -799,7 +798,7 @@ def main() -> int:
     share_objects()
 
     # Start the longest runs first, by measured seconds or else by time-out
-    measured = read_seconds()
+    measured = read_seconds(SECONDS_TABLE)
     runs = [(test, seed, measured.get(run_label(test.name, seed), test.timeout))
             for test in tests for seed in test.seeds]
     runs.sort(key=lambda run: -run[2])
@@ -812,10 +811,9 @@ def main() -> int:
         futures = [pool.submit(run_once, test, seed, builds, slots, weight) for test, seed, weight in runs]
         for future in concurrent.futures.as_completed(futures):
             results.append(future.result())
+    write_seconds(results, BUILD_ROOT / SECONDS_TABLE.name)
     status = report(results)
     print(f"wall time: {time.monotonic() - start:.0f}s")
-    if args.record_seconds:
-        write_seconds(results)
     return status
 
 
