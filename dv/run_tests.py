@@ -439,18 +439,19 @@ class Builds:
             state = self.states.setdefault(key, BuildState())
         with state.lock:
             if not state.done:
-                build_slot = self.slots.acquire(weight)
-                run_slot = self.run_slots.acquire(float("inf"))
-                try:
-                    with FileLock(directory / ".lock"):
+                # Wait for another runner's build of this design before taking a slot
+                with FileLock(directory / ".lock"):
+                    build_slot = self.slots.acquire(weight)
+                    run_slot = self.run_slots.acquire(float("inf"))
+                    try:
                         say(f"build  {key} {test.kind} {test.top} (for {test.name})")
                         start = time.monotonic()
                         state.ok, state.detail = self.build(test, directory)
                         result = "done" if state.ok else "FAILED"
                         say(f"build  {key} {result} {time.monotonic() - start:.1f}s")
-                finally:
-                    self.run_slots.release(run_slot)
-                    self.slots.release(build_slot)
+                    finally:
+                        self.run_slots.release(run_slot)
+                        self.slots.release(build_slot)
                 state.done = True
         return state.ok, state.detail, directory
 
