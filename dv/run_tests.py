@@ -11,6 +11,7 @@ import heapq
 import itertools
 import json
 import os
+import random
 import re
 import shutil
 import signal
@@ -391,7 +392,7 @@ class Slots:
                         self.condition.notify_all()
                         return slot
                 # Other runners free their lock files unseen, so look again now and then
-                self.condition.wait(timeout=1.0 if self.files else None)
+                self.condition.wait(timeout=random.uniform(0.5, 1.5) if self.files else None)
 
     def release(self, slot: Path) -> None:
         with self.condition:
@@ -400,7 +401,11 @@ class Slots:
                 fcntl.flock(handle, fcntl.LOCK_UN)
                 handle.close()
             self.held -= 1
-            self.condition.notify_all()
+
+            # A shared slot goes to whichever runner looks first, so that a
+            # runner with many runs waiting does not keep it from the others
+            if not self.files:
+                self.condition.notify_all()
 
 
 # Builds
