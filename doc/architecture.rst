@@ -75,7 +75,7 @@ build replaces ``pbm_ram_1r1w`` with a version tiled from
        and the delay line.
    * - ``pbm_replenish``
      - ``pbm_leader_lists``, ``pbm_tournament``
-     - Deficits, leader lists, the decision timer and the tournament tree.
+     - Deficits, leader lists, the read tokens and the tournament tree.
    * - ``pbm_mem_port``
      - ``pbm_write_tracker``, ``pbm_read_tracker`` (with ``pbm_read_address``,
        ``pbm_read_landing`` and ``pbm_read_retire``)

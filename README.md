@@ -62,7 +62,7 @@ units in `doc/architecture.rst`.
 | `dv/top/` | Top-level cocotb testbench: reference model, scoreboard, DRAM shim, tests |
 | `dv/unit/` | Unit testbenches |
 | `dv/models/` | Simulation model of the register-file macro |
-| `dv/mutants/` | The mutant table, and the scripts that draw, run and prove its rows |
+| `dv/mutants/` | The mutant table, and the scripts that draw and run its rows |
 | `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written for the project, and taken from elsewhere |
 | `model/` | Murphi models |
 | `doc/` | Interface specification, microarchitecture and design review |
@@ -93,8 +93,21 @@ the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
 | `make synth-report` | Buffers and times the netlist of the last `make synth` run again, with the same `SYNTH_TOP` |
 | `make format`, `make format-check` | Formats the RTL with Verible, or checks it |
 
-CI (`.ci/run`) runs `make lint elab mutants test`. You can run a subset of the tests
-with `python3 dv/run_tests.py --filter REGEX` and list them with `--list`.
+CI (`.ci/run`) runs `make lint`, `make elab`, `make mutants` and `make test`
+at once. The mutants and the tests draw from one pool of run slots, one per
+core, kept as lock files in `build/slots` (`PBM_RUN_SLOTS` names the folder),
+and lint and elab take a core each. Each stage's output is kept in
+`build/ci/STAGE.log`, and the CI log ends with each stage's wall time, the
+mutant summary and the test summary. You can run a subset of the tests with
+`python3 dv/run_tests.py --filter REGEX` and list them with `--list`.
+
+`make test` builds each design once per configuration (top, sources,
+defines, parameters and Verilator flags) and skips a build that is up to
+date, so the unmutated builds made by `make mutants` serve it too. It starts
+the runs with the most seconds first. Every run of the runner writes the
+seconds it measured to `build/tests/run_seconds.tsv`, and the copy
+committed as `dv/run_seconds.tsv`, generated that way by a full CI run, sets
+the order. A run missing from it is placed by its time-out.
 
 `python3 dv/unit/page_alloc/prove_split.py` proves with eqy that the page
 allocator split into submodules is equivalent to the single module it
@@ -124,11 +137,12 @@ reordering random within the contract).
 | Request-to-cell delay, requests back to back for stretches of up to D cycles at 97.7% on average | every cell at its mode's fixed delay, no head miss | every cell at 3,804, 4,068 and 136 in modes 0, 1 and 2 (mode 2 with every read at 128 cycles); `HEAD_HIGH_WATER` 3,764, 4,048 and 3,009 | `make test` (`top_back_to_back_*`) |
 | Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.246 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
-| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 96,462 design signals changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
+| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 377,372 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8 | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). Units and submodules on their own in the table below | `make synth`, with `SYNTH_TOP` |
-| Mutants caught | 30 drawn, at most 2 waived | 30 drawn, 15 in control logic; 26 killed by their tests, 3 proved equivalent by eqy, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against`, `dv/mutants/prove.py` |
+| Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 29 killed by their tests, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
+| CI wall time | under 30 minutes on 8 cores | 20 min 54 s for `.ci/run` on a clean clone with an empty HOME (lint 46 s, elab 101 s, mutants 1,089 s and tests 1,253 s, side by side), with 210 runs passing and 2 known failures | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ### Synthesis by unit
@@ -321,8 +335,11 @@ ready for writeback, and a queue with nothing in DRAM is not read, so the
 design expects no burst at all. The tests `top_power_mode0` to `_mode2`
 offer 30% arrivals over queues 0 to 63 for 20,000 cycles, with fewer than b
 cells of each queue not yet requested, and then check the quiet window. No
-AR or AW was issued in any mode. The quiet check watches every design
-signal through VPI callbacks, which makes each run take about 20 minutes.
+AR or AW was issued in any mode. The quiet check watches all 377,372
+design signals and array elements. Signals outside unpacked arrays are
+watched through VPI value-change callbacks, and the unpacked arrays are
+read whole through `vpi_get_value_array` at every clock edge of the window
+and compared with the previous edge. Each run takes about 90 seconds.
 
 ## Known issues
 
@@ -427,20 +444,26 @@ the `known failures` line without failing.
   This is an argument, not a proof. It was not put to eqy, because on
   `pbm_tail_lists` alone an append can follow a detach directly, and the
   flush sequence that rules this out lies outside the unit.
-- M03, M04 and M28 are proved equivalent by eqy (`dv/mutants/prove.py`),
-  which `make mutants` does not run. M03 and M04 are proved with 8-bit
-  cells, so that the write tracker's beat FIFOs stay small. M28 only
-  narrows the condition of the `append_unknown_a` assertion, so no test of a
-  correct design can catch it. M23 left the table when the tail writer split
-  removed its line, and M32 was drawn in its place. `make mutants` ran
-  the 26 rows with a test in 3,184 s, well over the 15 minutes it should
-  take, on an 8-core machine at a load average of 22 to 31 and with ccache
-  warm from earlier runs of most of the same mutants. It reported 26
-  killed, 0 survivors, 3 proved equivalent and 1 waived. The unmutated
-  build took 946 s, and the builds of M14 (lookahead reset) and M27
-  (find-first index) took 1,710 s and 1,520 s, because their faults change
-  large generated files that ccache cannot reuse. There are
-  no coverage or formal targets yet.
+- M01 to M04 left the mutant table when the write tracker's stop logic and
+  in-order response match were replaced, and M28 left because its line fed
+  only an assertion, which no test of a correct design can catch. The
+  drawing script now skips simulation-only checkers and the assertion
+  section of every module. M33 to M37 were drawn in their place, and every
+  row whose line moved now names its new line. M36 (the reset value of the
+  read tracker's read-taken pulse) changes nothing that a port shows,
+  because the pulse falls in the first cycle after reset, in mode 0, where
+  the replenisher ignores it. The assertion `taken_after_command_a`, added
+  for the pulse, catches it. In the last `.ci/run`, `make mutants` ran the
+  29 rows with a test in 1,089 s alongside `make test`, and killed all 29.
+- `make mutants` builds every design that its rows need before it starts
+  the first row, so in CI the first mutant starts about 16 minutes in. M14
+  and M27 change most of the generated C++ and take about 4 minutes to
+  build, since ccache cannot reuse their objects.
+- The quiet check reads the unpacked arrays at every clock edge of the
+  window. An array element driven by logic that changed and changed back
+  between two edges would be missed, which a flop cannot do. The check was
+  shown to report a toggle deposited on `u_lookahead.requestable_q[7]` only
+  in a scratch test, not in the suite.
 - Some cases have no test. In mode 1 no traffic tried (30% and 60% load)
   claimed a block whose write failed, so write errors around claims are
   tested in modes 0 and 2 only. In mode 2 cells reach the head ahead of
