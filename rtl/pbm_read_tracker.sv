@@ -32,7 +32,6 @@ module pbm_read_tracker
     input  logic      read_cmd_valid_i,
     output logic      read_cmd_ready_o,
     input  read_cmd_t read_cmd_i,
-    output logic      read_id_available_o,
     output id_count_t read_ids_free_o,
     output logic      read_taken_o,
 
@@ -162,11 +161,12 @@ module pbm_read_tracker
   // Command intake
   logic address_push_ready;
   logic ring_room;
+  logic id_available;
   position_t ring_position;
   logic cmd_fire;
 
-  assign read_id_available_o = !quarantine_i && ring_room && (|available);
-  assign read_cmd_ready_o = read_id_available_o && address_push_ready;
+  assign id_available = !quarantine_i && ring_room && (|available);
+  assign read_cmd_ready_o = id_available && address_push_ready;
   assign cmd_fire = read_cmd_valid_i && read_cmd_ready_o;
 
   // Count the IDs free by the time a new decision's read arrives

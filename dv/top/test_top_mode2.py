@@ -78,7 +78,7 @@ class ReadIdWatch:
         edge = RisingEdge(dut.clk)
         try:
             top = dut.u_pbm_top
-            signals = (top.read_id_available, top.read_cmd_valid, top.read_cmd_ready,
+            signals = (top.u_mem_port.u_read_tracker.id_available, top.read_cmd_valid, top.read_cmd_ready,
                        top.append_valid, top.append_ready)
             self.top = top
         except AttributeError:

@@ -269,7 +269,6 @@ class Bench:
             "beat_ready": bit(dut.write_beat_ready_o),
             "rsp_valid": bit(dut.write_rsp_valid_o),
             "read_ready": bit(dut.read_cmd_ready_o),
-            "id_available": bit(dut.read_id_available_o),
             "landing_valid": bit(dut.landing_valid_o),
             "retired": word(dut.read_retired_o),
             "quiet": bit(dut.flush_quiet_o),
@@ -331,7 +330,7 @@ class Bench:
         if since < QUARANTINE_CYCLES:
             if sample["awvalid"] or sample["arvalid"]:
                 self.fail(f"address issued {since} cycles after reset")
-            if sample["cmd_ready"] or sample["read_ready"] or sample["id_available"]:
+            if sample["cmd_ready"] or sample["read_ready"]:
                 self.fail(f"command ready {since} cycles after reset")
 
     def count_events(self, sample):
@@ -699,9 +698,6 @@ class Reader:
             return
         free = READ_IDS - held
         room = unretired < RETIRE_RING
-        if sample["id_available"] != int(free > 0 and room):
-            bench.fail(f"read_id_available {sample['id_available']} with {free} IDs free and "
-                       f"{unretired} reads not retired")
         if sample["read_ready"] != int(free > 0 and room):
             bench.fail(f"read_cmd_ready {sample['read_ready']} with {free} IDs free and "
                        f"{unretired} reads not retired")
