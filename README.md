@@ -397,6 +397,7 @@ the `known failures` line without failing.
   | `top_mode_change_all_transitions` | 219 | 11 | block cell, 85 from grant to reservation and 127 from read command to landing |
   | `top_back_to_back_mode0` | 273 | 14 | transferred cell |
   | `top_back_to_back_mode1` | 1,079 | 1,918 | transferred cell |
+  | `top_credit_ahead_mode0` | 360 | 109 | 354 from grant to transfer |
 
   The figures are the design's. The checker counts request events only, so
   cycles in which egress backpressure holds the line add nothing. It
