@@ -142,7 +142,7 @@ reordering random within the contract).
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). Units and submodules on their own in the table below | `make synth`, with `SYNTH_TOP` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 29 killed by their tests, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
-| CI wall time | under 30 minutes on 8 cores | 20 min 54 s for `.ci/run` on a clean clone with an empty HOME (lint 46 s, elab 101 s, mutants 1,089 s and tests 1,253 s, side by side), with 210 runs passing and 2 known failures | `.ci/run` |
+| CI wall time | under 30 minutes on 8 cores | 19 min 18 s for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 46 s, elab 108 s, mutants 1,036 s and tests 1,157 s, side by side), with 211 runs passing and 2 known failures | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ### Synthesis by unit
@@ -455,7 +455,7 @@ the `known failures` line without failing.
   because the pulse falls in the first cycle after reset, in mode 0, where
   the replenisher ignores it. The assertion `taken_after_command_a`, added
   for the pulse, catches it. In the last `.ci/run`, `make mutants` ran the
-  29 rows with a test in 1,089 s alongside `make test`, and killed all 29.
+  29 rows with a test in 1,036 s alongside `make test`, and killed all 29.
 - `make mutants` builds every design that its rows need before it starts
   the first row, so in CI the first mutant starts about 16 minutes in. M14
   and M27 change most of the generated C++ and take about 4 minutes to
