@@ -435,10 +435,23 @@ copies that are written together.
      - lookahead
      - 4,096 x 12
      - 1 write, 1 read per advance cycle
-   * - Requestable and pending counts (flops)
+   * - Commit counts, two copies
      - lookahead
-     - 512 x 25, 512 x 12
-     - 1 commit and 1 request update, 1 request and 1 exit update
+     - 2 x 512 x 25
+     - 1 write to both (commit update). 1 read per copy: commit update,
+       request lookup.
+   * - Claim counts
+     - lookahead
+     - 512 x 25
+     - 1 write (claim), 1 read (request lookup, reused by the claim update)
+   * - Last real slot per queue
+     - lookahead
+     - 512 x 12
+     - 1 write (claim), 1 read (exit)
+   * - Known and pending flags (flops)
+     - lookahead
+     - 3 x 512 x 1
+     - 1 set and 1 clear each per cycle, all cleared by ``clear``
    * - Next-leader RAM, indexed by delay-line slot
      - replenish
      - 4,096 x 12
@@ -612,11 +625,35 @@ reported idle in two consecutive cycles with no request in the allocator.
 Under traffic without such a pause, claims sent as ``CONSUME`` delay every
 later release, so the tail writer must send claims as ``CLAIM``.
 
-**Lookahead.** A request is classified in its acceptance cycle against the
-requestable flops, which count a commit at the end of its cycle. Each advance
-cycle moves the write pointer and reads the entry that leaves at the next
-advance. The entry is written one cycle later, when the ``request`` event is
-valid. An exit is valid in the advance cycle in which its entry leaves.
+**Lookahead.** A request is classified in its acceptance cycle. The
+requestable count of a queue is its commit count less its claim count, and
+each count is a RAM with one writer. A single requestable count would take a
+commit and a claim of different queues in one cycle, which one write port
+cannot do, and both can come in every cycle, so the updates cannot be
+deferred either. In the acceptance cycle both counts are read at
+``deq_queue_i``, and in the next cycle, the classify stage, the request is
+real if they differ. The commit count is the ``pbm_occupancy_counter`` of
+``QUEUE_OCCUPANCY``, so the word read holds every commit up to the cycle
+before acceptance. The claim count read also serves the claim, which writes
+the count plus one in the classify stage. The claim written in the cycle of
+the read is forwarded from flops. Known flags, set by each write and cleared
+by a detach or ``clear``, make both counts read zero until their next write.
+
+A request is pending from its claim until it leaves the line, and the
+pending flag of each queue is kept in flops, because the quiet report reads
+it at the flushed queue in the same cycle. Instead of a pending count, the
+claim writes its delay-line slot as the queue's last real slot. An exit
+reads that slot at its queue and clears the flag in the next cycle if the
+slot is its own and no claim of the queue came since. A count split into
+claims and exits would need two RAMs read at the exit queue (the exit count
+and a copy of the claim count), where the slot needs one. Until the flag
+clears, ``flush_quiet`` takes the checked exit into account, so the port
+sees no extra cycle.
+
+Each advance cycle moves the write pointer and reads the entry that leaves at
+the next advance. The entry is written one cycle later, when the ``request``
+event is valid. An exit is valid in the advance cycle in which its entry
+leaves.
 
 **Replenisher.** An event updates the deficit and the leader list in its
 cycle. A decision launches in the cycle after its period ends, runs through
@@ -1069,9 +1106,11 @@ table lists what each unit keeps in RAM and how it becomes consistent.
        word is rewritten when it is allocated, which removes old links and
        poison.
    * - ``pbm_lookahead``
-     - delay-line entries
+     - delay-line entries, commit and claim counts, last real slot per queue
      - The write slot and fill count are cleared, so no entry leaves before
-       D advances have rewritten the line.
+       D advances have rewritten the line. The known and pending flags are
+       cleared, and a last real slot is read only for an entry claimed after
+       the clear.
    * - ``pbm_leader_lists``
      - next-leader links
      - The key valid bits and list pointers are in flops and are cleared.

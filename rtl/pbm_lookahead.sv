@@ -60,9 +60,7 @@ module pbm_lookahead
   logic stage_accept_q;
   logic stage_invalid_q;
   logic stage_flushing_q;
-  logic stage_commit_same_q;
   queue_t stage_queue_q;
-  logic [MAX_QUEUES-1:0] stage_select_q;
   dl_slot_t stage_slot_q;
 
   // Event stage
@@ -73,18 +71,32 @@ module pbm_lookahead
   // Exit prefetch
   logic forward_q;
   exit_t forward_entry_q;
+  dl_slot_t leave_slot_q;
   logic [ENTRY_BITS-1:0] line_read_data;
   dl_slot_t read_slot;
   exit_t exit_entry;
   logic exit_live;
   logic exit_real;
 
-  // Per-queue counts
-  queue_count_t requestable_q[MAX_QUEUES];
-  logic [MAX_QUEUES-1:0] requestable_nonzero_q;
-  logic [MAX_QUEUES-1:0] requestable_several_q;
-  line_count_t pending_q[MAX_QUEUES];
+  // Per-queue commit and claim counts
+  queue_count_t commit_count;
+  queue_count_t claim_count;
+  queue_count_t claim_ram;
+  logic [MAX_QUEUES-1:0] claim_known_d;
+  logic [MAX_QUEUES-1:0] claim_known_q;
+  logic claim_write;
+  logic claim_last_valid_q;
+  queue_t claim_last_queue_q;
+  queue_count_t claim_last_count_q;
+
+  // Pending requests
+  logic [MAX_QUEUES-1:0] pending_nonzero_d;
   logic [MAX_QUEUES-1:0] pending_nonzero_q;
+  dl_slot_t last_real_slot;
+  logic check_valid_q;
+  queue_t check_queue_q;
+  dl_slot_t check_slot_q;
+  logic emptied;
 
   // Request handshake
   logic accept;
@@ -95,9 +107,6 @@ module pbm_lookahead
   assign advance = deq_ready_o && ((occupied_q != '0) || deq_valid_i);
 
   // Register the request
-  // Only the invalid and flushing checks, the same-cycle commit compare and
-  // a decoder see the request inputs. The staged queue is kept one-hot as
-  // well, so that looking up its counts needs no wide select tree.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
@@ -112,42 +121,66 @@ module pbm_lookahead
     if (advance) begin
       stage_invalid_q <= {1'b0, deq_queue_i} >= cfg_i.mode_cfg.num_queues;
       stage_flushing_q <= flush_i.active && (flush_i.queue == deq_queue_i);
-      stage_commit_same_q <= commit_valid_i && (commit_i.queue == deq_queue_i);
       stage_queue_q <= deq_queue_i;
-      stage_select_q <= MAX_QUEUES'(1) << deq_queue_i;
       stage_slot_q <= write_slot_q;
     end
   end
 
-  // Look up the staged queue
-  logic stage_nonzero;
-  logic stage_several;
-  queue_count_t claim_base;
-  line_count_t pending_base;
+  // Commit counts
+  // The count read for a request accepted in cycle t holds every commit up
+  // to cycle t - 1, which is the set the request must see.
+  logic detach;
+  logic commit_idle;
 
+  assign detach = flush_detach_i && flush_i.active;
+
+  pbm_occupancy_counter u_commit_count (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .count_valid_i(commit_valid_i),
+      .count_queue_i(commit_i.queue),
+      .zero_valid_i (detach),
+      .zero_queue_i (flush_i.queue),
+      .read_queue_i (deq_queue_i),
+      .read_count_o (commit_count),
+      .idle_o       (commit_idle)
+  );
+
+  // Claim counts
+  // The request read serves the claim update as well, in the classify
+  // cycle. The claim written in the cycle of the read is forwarded, because
+  // the RAM returns the old word.
   always_comb begin
-    stage_nonzero = 1'b0;
-    stage_several = 1'b0;
-    claim_base = '0;
-    pending_base = '0;
-    for (int unsigned index = 0; index < MAX_QUEUES; index++) begin
-      stage_nonzero = stage_nonzero | (stage_select_q[index] & requestable_nonzero_q[index]);
-      stage_several = stage_several | (stage_select_q[index] & requestable_several_q[index]);
-      claim_base = claim_base | (requestable_q[index] & {QUEUE_COUNT_BITS{stage_select_q[index]}});
-      pending_base = pending_base | (pending_q[index] & {DL_BITS{stage_select_q[index]}});
+    claim_count = '0;
+    if (claim_known_q[stage_queue_q]) begin
+      claim_count = (claim_last_valid_q && (claim_last_queue_q == stage_queue_q)) ?
+          claim_last_count_q : claim_ram;
     end
   end
 
+  pbm_ram_1r1w #(
+      .DEPTH(MAX_QUEUES),
+      .WIDTH(QUEUE_COUNT_BITS)
+  ) u_claim_count (
+      .clk_i       (clk_i),
+      .write_en_i  (claim_write),
+      .write_addr_i(stage_queue_q),
+      .write_data_i(claim_count + 1'b1),
+      .read_en_i   (advance),
+      .read_addr_i (deq_queue_i),
+      .read_data_o (claim_ram)
+  );
+
   // Classify the request
-  // The count now includes the commits of the acceptance cycle, which the
-  // request must not see, so a commit of its queue in that cycle is taken
-  // back by asking for two cells instead of one.
+  // The requestable count is the commits less the claims, so the queue has
+  // a requestable cell exactly when the two counts differ.
   logic stage_visible;
   entry_kind_e stage_kind;
   logic stage_real;
   exit_t stage_entry;
 
-  assign stage_visible = stage_commit_same_q ? stage_several : stage_nonzero;
+  assign stage_visible = commit_count != claim_count;
 
   always_comb begin
     if (!stage_accept_q) begin
@@ -166,91 +199,112 @@ module pbm_lookahead
   assign stage_real = stage_valid_q && (stage_kind == ENTRY_REAL);
   assign stage_entry.kind = stage_kind;
   assign stage_entry.queue = stage_queue_q;
+  assign claim_write = stage_real && !clear_i;
 
-  // Requestable counts
-  // A commit is counted at the end of its cycle. A commit and a claim of one
-  // queue in one cycle cancel, and neither is written.
-  logic detach;
-  logic [MAX_QUEUES-1:0] commit_hit;
-  logic [MAX_QUEUES-1:0] claim_hit;
-  queue_count_t commit_base;
-
-  assign detach = flush_detach_i && flush_i.active;
-  assign commit_base = requestable_q[commit_i.queue];
-  assign claim_hit = stage_select_q & {MAX_QUEUES{stage_real}};
-
+  // Track known claim counts
+  // A detach or clear marks counts unknown, which reads as zero, so that
+  // commit and claim counts restart together.
   always_comb begin
-    commit_hit = '0;
-    commit_hit[commit_i.queue] = commit_valid_i;
+    claim_known_d = claim_known_q;
+    if (claim_write) begin
+      claim_known_d[stage_queue_q] = 1'b1;
+    end
+    if (detach) begin
+      claim_known_d[flush_i.queue] = 1'b0;
+    end
+    if (clear_i) begin
+      claim_known_d = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned index = 0; index < MAX_QUEUES; index++) begin
-        requestable_q[index] <= '0;
-      end
-      requestable_nonzero_q <= '0;
-      requestable_several_q <= '0;
+      claim_known_q      <= '0;
+      claim_last_valid_q <= 1'b0;
     end else begin
-      for (int unsigned index = 0; index < MAX_QUEUES; index++) begin
-        if (clear_i || (detach && (flush_i.queue == queue_t'(index)))) begin
-          requestable_q[index] <= '0;
-          requestable_nonzero_q[index] <= 1'b0;
-          requestable_several_q[index] <= 1'b0;
-        end else if (commit_hit[index] && !claim_hit[index]) begin
-          requestable_q[index] <= commit_base + 1'b1;
-          requestable_nonzero_q[index] <= 1'b1;
-          requestable_several_q[index] <= requestable_nonzero_q[index];
-        end else if (claim_hit[index] && !commit_hit[index]) begin
-          requestable_q[index] <= claim_base - 1'b1;
-          requestable_nonzero_q[index] <= requestable_several_q[index];
-          requestable_several_q[index] <= claim_base > queue_count_t'(2);
-        end
-      end
+      claim_known_q      <= claim_known_d;
+      claim_last_valid_q <= claim_write;
     end
   end
 
-  // Pending counts
+  always_ff @(posedge clk_i) begin
+    if (claim_write) begin
+      claim_last_queue_q <= stage_queue_q;
+      claim_last_count_q <= claim_count + 1'b1;
+    end
+  end
+
+  // Pending requests
   // A real request is pending from its classification until it leaves the
   // line. Requests accepted before a flush stay real and pending, and egress
   // answers them at exit. Requests refused as flushed never count, so the
   // flush sees quiet once every real entry of the queue has left.
-  logic [MAX_QUEUES-1:0] remove_hit;
-  line_count_t remove_base;
+  //
+  // No count is kept. A leaving real entry empties its queue when it holds
+  // the queue's last real slot and no claim came since. The slot read takes
+  // a cycle, so the flag falls one cycle after the exit, and the quiet
+  // report looks at the checked exit meanwhile.
+  pbm_ram_1r1w #(
+      .DEPTH(MAX_QUEUES),
+      .WIDTH(DL_BITS)
+  ) u_last_real (
+      .clk_i       (clk_i),
+      .write_en_i  (claim_write),
+      .write_addr_i(stage_queue_q),
+      .write_data_i(stage_slot_q),
+      .read_en_i   (exit_real),
+      .read_addr_i (exit_entry.queue),
+      .read_data_o (last_real_slot)
+  );
 
-  assign remove_base = pending_q[exit_entry.queue];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= exit_real && !clear_i;
+    end
+  end
 
+  always_ff @(posedge clk_i) begin
+    if (exit_real) begin
+      check_queue_q <= exit_entry.queue;
+      check_slot_q  <= leave_slot_q;
+    end
+  end
+
+  assign emptied = check_valid_q && (last_real_slot == check_slot_q)
+      && !(claim_last_valid_q && (claim_last_queue_q == check_queue_q));
+
+  // Update the pending flags
   always_comb begin
-    remove_hit = '0;
-    remove_hit[exit_entry.queue] = exit_real;
+    pending_nonzero_d = pending_nonzero_q;
+    if (emptied) begin
+      pending_nonzero_d[check_queue_q] = 1'b0;
+    end
+    if (claim_write) begin
+      pending_nonzero_d[stage_queue_q] = 1'b1;
+    end
+    if (clear_i) begin
+      pending_nonzero_d = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned index = 0; index < MAX_QUEUES; index++) begin
-        pending_q[index] <= '0;
-      end
       pending_nonzero_q <= '0;
     end else begin
-      for (int unsigned index = 0; index < MAX_QUEUES; index++) begin
-        if (clear_i) begin
-          pending_q[index] <= '0;
-          pending_nonzero_q[index] <= 1'b0;
-        end else if (claim_hit[index] && !remove_hit[index]) begin
-          pending_q[index] <= pending_base + 1'b1;
-          pending_nonzero_q[index] <= 1'b1;
-        end else if (remove_hit[index] && !claim_hit[index]) begin
-          pending_q[index] <= remove_base - 1'b1;
-          pending_nonzero_q[index] <= remove_base != line_count_t'(1);
-        end
-      end
+      pending_nonzero_q <= pending_nonzero_d;
     end
   end
 
+  // Report a quiet flushed queue
   // A request accepted just before the flush started may still be in the
-  // classify stage, not yet counted
-  assign flush_quiet_o = !pending_nonzero_q[flush_i.queue] &&
-      !(stage_real && (stage_queue_q == flush_i.queue));
+  // classify stage, not yet counted.
+  logic flush_pending;
+
+  assign flush_pending = pending_nonzero_q[flush_i.queue]
+      && !(emptied && (check_queue_q == flush_i.queue));
+  assign flush_quiet_o = !flush_pending && !(stage_real && (stage_queue_q == flush_i.queue));
 
   // Line pointers and counts
   always_comb begin
@@ -335,6 +389,7 @@ module pbm_lookahead
   always_ff @(posedge clk_i) begin
     if (advance) begin
       forward_entry_q <= stage_entry;
+      leave_slot_q <= read_slot;
     end
   end
 
@@ -362,9 +417,11 @@ module pbm_lookahead
 
   assign idle_o = (occupied_q == '0) && !stage_valid_q && !event_valid_q;
 
-  // Unused inputs
-  logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, commit_i.slot};
+  // Unused signals
+  // A clear drops a commit still in the count pipeline just as it zeroes a
+  // counted one, so the idle report leaves the commit counter out.
+  logic unused_signals;
+  assign unused_signals = ^{cfg_i, commit_i.slot, commit_idle};
 
   // Assertions
   `PBM_ASSERT_KNOWN(deq_valid_known_a, deq_valid_i)
@@ -380,18 +437,16 @@ module pbm_lookahead
   `PBM_ASSERT(exit_on_advance_a, exit_valid_o |-> advance)
   `PBM_ASSERT(exit_kind_known_a, exit_valid_o |-> !$isunknown(exit_entry))
   `PBM_ASSERT(accept_advances_a, accept |-> advance)
-  `PBM_ASSERT(several_means_nonzero_a, (requestable_several_q & ~requestable_nonzero_q) == '0)
   `PBM_ASSERT(commit_queue_valid_a,
               commit_valid_i |-> ({1'b0, commit_i.queue} < cfg_i.mode_cfg.num_queues))
-  `PBM_ASSERT_NEVER(requestable_overflow_a, commit_valid_i && (requestable_q[commit_i.queue] == '1))
-  `PBM_ASSERT_NEVER(pending_underflow_a, exit_real && !pending_nonzero_q[exit_entry.queue])
+  `PBM_ASSERT(requestable_range_a, stage_accept_q |-> ((commit_count - claim_count) != '1))
+  `PBM_ASSERT_NEVER(
+      pending_underflow_a,
+      exit_real && !(pending_nonzero_q[exit_entry.queue] && !(emptied && (check_queue_q == exit_entry.queue))))
   `PBM_ASSERT_NEVER(detach_not_quiet_a, detach && !flush_quiet_o)
   `PBM_ASSERT_NEVER(commit_at_detach_a,
                     detach && commit_valid_i && (commit_i.queue == flush_i.queue))
   `PBM_ASSERT(request_participant_range_a, request_valid_o |-> (request_o.queue <= phantom))
-  `PBM_ASSERT(claim_visible_a, stage_real |-> (claim_base != '0))
-  `PBM_ASSERT(select_one_hot_a, stage_accept_q |-> $onehot(stage_select_q))
-  `PBM_ASSERT(claim_leaves_commit_a,
-              stage_real && stage_commit_same_q |-> (claim_base > queue_count_t'(1)))
+  `PBM_ASSERT(check_slot_known_a, check_valid_q |-> !$isunknown(last_real_slot))
 
 endmodule
