@@ -632,19 +632,21 @@ commit and a claim of different queues in one cycle, which one write port
 cannot do, and both can come in every cycle, so the updates cannot be
 deferred either. In the acceptance cycle both counts are read at
 ``deq_queue_i``, and in the next cycle, the classify stage, the request is
-real if they differ. The commit count is the ``pbm_occupancy_counter`` of
-``QUEUE_OCCUPANCY``, so the word read holds every commit up to the cycle
-before acceptance. The claim count read also serves the claim, which writes
-the count plus one in the classify stage. The claim written in the cycle of
-the read is forwarded from flops. Known flags, set by each write and cleared
-by a detach or ``clear``, make both counts read zero until their next write.
+real if they differ. The commit count is a ``pbm_occupancy_counter``, the
+module that ingress uses for ``QUEUE_OCCUPANCY``, so the word read holds
+every commit up to the cycle before acceptance. The claim count read also
+serves the claim, which writes the count plus one in the classify stage. The
+claim written in the cycle of the read is forwarded from flops. Known flags,
+set by each write and cleared by a detach or ``clear``, make both counts read
+zero until their next write.
 
 A request is pending from its claim until it leaves the line, and the
 pending flag of each queue is kept in flops, because the quiet report reads
 it at the flushed queue in the same cycle. Instead of a pending count, the
 claim writes its delay-line slot as the queue's last real slot. An exit
 reads that slot at its queue and clears the flag in the next cycle if the
-slot is its own and no claim of the queue came since. A count split into
+slot is its own and no claim of the queue came since. The line holds fewer
+than 4,096 entries, so no other entry in it has that slot. A count split into
 claims and exits would need two RAMs read at the exit queue (the exit count
 and a copy of the claim count), where the slot needs one. Until the flag
 clears, ``flush_quiet`` takes the checked exit into account, so the port
