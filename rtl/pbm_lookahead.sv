@@ -238,12 +238,11 @@ module pbm_lookahead
   // A real request is pending from its classification until it leaves the
   // line. Requests accepted before a flush stay real and pending, and egress
   // answers them at exit. Requests refused as flushed never count, so the
-  // flush sees quiet once every real entry of the queue has left.
-  //
-  // No count is kept. A leaving real entry empties its queue when it holds
-  // the queue's last real slot and no claim came since. The slot read takes
-  // a cycle, so the flag falls one cycle after the exit, and the quiet
-  // report looks at the checked exit meanwhile.
+  // flush sees quiet once every real entry of the queue has left. Each claim
+  // writes its slot as the queue's last real slot, and a leaving real entry
+  // empties its queue when it holds that slot and no claim came since. The
+  // slot read takes a cycle, so the flag falls one cycle after the exit, and
+  // the quiet report looks at the checked exit meanwhile.
   pbm_ram_1r1w #(
       .DEPTH(MAX_QUEUES),
       .WIDTH(DL_BITS)
