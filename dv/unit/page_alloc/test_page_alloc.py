@@ -19,6 +19,9 @@ READ_SEQ_MODULUS = 1 << 16
 RESPONSE_LIMIT = 20
 REGION = 2
 REGION_ROUNDS = 12
+RECYCLE_LIMIT = 12
+RECYCLE_REQUESTS = 2000
+RECYCLE_HELD = 24
 
 
 def seed_of(name):
@@ -188,8 +191,11 @@ class Bench:
         return None
 
     async def append(self, queue):
-        ok, page, block = self.model.append(queue)
         rsp = await self.request(APPEND, queue)
+        return self.check_append(queue, rsp)
+
+    def check_append(self, queue, rsp):
+        ok, page, block = self.model.append(queue)
         if rsp is None:
             return None
         op, got_ok, got_page, got_block, _ = rsp
@@ -210,8 +216,11 @@ class Bench:
         return got_page, got_block
 
     async def take(self, queue, op=CONSUME):
-        page, block, poisoned = self.model.take(queue, op)
         rsp = await self.request(op, queue)
+        self.check_take(queue, op, rsp)
+
+    def check_take(self, queue, op, rsp):
+        page, block, poisoned = self.model.take(queue, op)
         if rsp is None:
             return
         got_op, ok, got_page, got_block, got_poison = rsp
@@ -219,6 +228,55 @@ class Bench:
             self.fail(f"{OP_NAMES[op]} queue {queue}: page {page} block {block} poison "
                       f"{int(poisoned)}, seen op {got_op} ok {ok} page {got_page} block "
                       f"{got_block} poison {got_poison}")
+
+    async def offer_back_to_back(self, requests):
+        """Offer each request in the cycle after the one ahead is taken, and check every response."""
+        dut = self.dut
+        responses = deque()
+        expected = sum(1 for request in requests if request[0] != POISON)
+        monitor = cocotb.start_soon(self.collect_responses(responses, expected))
+        for op, queue, page, block in requests:
+            await FallingEdge(dut.clk_i)
+            dut.req_valid_i.value = 1
+            dut.req_op_i.value = op
+            dut.req_queue_i.value = queue
+            dut.req_page_i.value = page
+            dut.req_block_i.value = block
+            while True:
+                await RisingEdge(dut.clk_i)
+                if int(dut.req_ready_o.value):
+                    break
+        await FallingEdge(dut.clk_i)
+        dut.req_valid_i.value = 0
+        for _ in range(RESPONSE_LIMIT):
+            if len(responses) == expected:
+                break
+            await FallingEdge(dut.clk_i)
+        monitor.cancel()
+        self.log.info(f"[{self.seed}] {len(requests)} requests back to back, "
+                      f"{len(responses)} responses")
+        for op, queue, page, block in requests:
+            if op == POISON:
+                self.model.poison_page(page, block)
+                continue
+            if not responses:
+                self.fail(f"{OP_NAMES[op]} of queue {queue}: no response")
+                return
+            rsp = responses.popleft()
+            if op == APPEND:
+                self.check_append(queue, rsp)
+            else:
+                self.check_take(queue, op, rsp)
+                self.model.retire(self.retired)
+
+    async def collect_responses(self, responses, count):
+        dut = self.dut
+        while len(responses) < count:
+            await FallingEdge(dut.clk_i)
+            if int(dut.rsp_valid_o.value):
+                responses.append((int(dut.rsp_op_o.value), int(dut.rsp_ok_o.value),
+                                  int(dut.rsp_page_o.value), int(dut.rsp_block_o.value),
+                                  int(dut.rsp_poison_o.value)))
 
     async def retire_reads(self, count):
         """Retire reads one per cycle, as the memory port does."""
@@ -390,4 +448,51 @@ async def flush_splices_chain(dut):
         await bench.take(41)
     await bench.retire_reads(bench.model.reads)
     await bench.check_free("after reuse")
+    bench.finish()
+
+
+@cocotb.test()
+async def back_to_back_requests(dut):
+    """Requests taken every other cycle read link words that the request just ahead wrote."""
+    bench = Bench(dut, "back-to-back")
+    await bench.start()
+    blocks = PAGE_BLOCKS[0]
+
+    # Link a new page in the request right before the one that leaves the old page
+    queue = 30
+    requests = [(APPEND, queue, 0, 0)] * blocks + [(CONSUME, queue, 0, 0)] * (blocks - 1)
+    requests += [(APPEND, queue, 0, 0), (CONSUME, queue, 0, 0), (CONSUME, queue, 0, 0)]
+    await bench.offer_back_to_back(requests)
+
+    # Poison the head block and take it in the next request
+    for _ in range(4):
+        await bench.append(queue)
+    page = bench.model.chains[queue]["pages"][0]
+    block = bench.model.chains[queue]["head_block"]
+    await bench.offer_back_to_back([(POISON, queue, page, block), (CONSUME, queue, 0, 0)])
+
+    await bench.retire_reads(bench.model.reads)
+    await bench.check_free("after the back-to-back requests")
+    bench.finish()
+
+
+@cocotb.test()
+async def back_to_back_recycling(dut):
+    """Claims return pages at once, so back-to-back requests recycle and refill the free list."""
+    bench = Bench(dut, "back-to-back-recycling", mode=1, limit=RECYCLE_LIMIT)
+    await bench.start()
+    rng = bench.rng
+    queues = [31, 32, 33]
+    held = {queue: 0 for queue in queues}
+    requests = []
+    for _ in range(RECYCLE_REQUESTS):
+        queue = rng.choice(queues)
+        if held[queue] == 0 or (held[queue] < RECYCLE_HELD and rng.random() < 0.5):
+            requests.append((APPEND, queue, 0, 0))
+            held[queue] += 1
+        else:
+            requests.append((CLAIM, queue, 0, 0))
+            held[queue] -= 1
+    await bench.offer_back_to_back(requests)
+    await bench.check_free("after the mixed requests")
     bench.finish()
