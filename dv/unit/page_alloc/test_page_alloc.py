@@ -22,6 +22,7 @@ REGION_ROUNDS = 12
 RECYCLE_LIMIT = 12
 RECYCLE_REQUESTS = 2000
 RECYCLE_HELD = 24
+REFILL_LIMIT = 8
 
 
 def seed_of(name):
@@ -495,4 +496,34 @@ async def back_to_back_recycling(dut):
             held[queue] -= 1
     await bench.offer_back_to_back(requests)
     await bench.check_free("after the mixed requests")
+    bench.finish()
+
+
+@cocotb.test()
+async def refill_after_recycle(dut):
+    """A page returned to the list is popped by a refill in the next cycle, with its link just written."""
+    bench = Bench(dut, "refill-after-recycle", mode=1, limit=REFILL_LIMIT)
+    await bench.start()
+
+    # Use up the never-used pages, one chain each
+    queues = list(range(1, REFILL_LIMIT + 1))
+    for queue in queues:
+        await bench.append(queue)
+
+    # Return four pages, which fill the prefetch and leave two on the list
+    for queue in queues[:4]:
+        await bench.take(queue, CLAIM)
+    await bench.check_free("after four claims")
+
+    # A claim releases a page, a poison holds the link RAM write port for a
+    # cycle, and an append takes a page from the full prefetch, so the page
+    # goes to the list in the cycle of the take and a refill pops it next.
+    page = bench.model.chains[queues[5]]["pages"][0]
+    await bench.offer_back_to_back([(CLAIM, queues[4], 0, 0), (POISON, queues[5], page, 0),
+                                    (APPEND, 40, 0, 0)])
+
+    # Take every free page, which walks the list through the refilled link
+    for queue in range(41, 41 + REFILL_LIMIT):
+        await bench.append(queue)
+    await bench.check_free("after the list is used up")
     bench.finish()
