@@ -422,10 +422,11 @@ copies that are written together.
    * - Page link RAM (next, poison, first bad block)
      - page_alloc
      - 32,768 x 23
-     - 1 write, 1 read, shared by requests, free-list refill and splice
-   * - Chain RAM (head and tail position, page count)
+     - 1 write, 1 read, shared by requests, free-list refill and splice.
+       The write is registered in front of the RAM.
+   * - Chain RAM (head and tail position, page count, full tail page)
      - page_alloc
-     - 512 x 61
+     - 512 x 62
      - 1 write, 1 read, one request every other cycle
    * - Release queue (page, read tag) (flops)
      - page_alloc
@@ -587,7 +588,11 @@ acceptance the chain is looked up (from the chain RAM or from the write of
 the request ahead), a new page is taken if the request needs one, and the
 link RAM is read. In the next cycle the chain and link are written and a
 drained page is released, and ``page_rsp`` is valid one cycle later, three
-cycles after acceptance. Pages come from a
+cycles after acceptance. The chain word records whether its tail page is
+full, so the page take needs no compare with the page size. A link write
+reaches the RAM one cycle after it is selected, because the address fans out
+to all 260 macros, and a read in either of those cycles takes the written word
+from flops. Pages come from a
 never-used counter, then from the free list through a 2-entry prefetch. The
 allocator takes ``PAGE_LIMIT`` only at a clear, which also empties the list,
 and the never-used counter stops at that limit, so every page handed out

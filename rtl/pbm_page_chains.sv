@@ -78,6 +78,13 @@ module pbm_page_chains
     page_t     new_page;
   } update_stage_t;
 
+  // The chain RAM also keeps whether the tail page is full, so the page take
+  // does not wait for a compare with the configured page size.
+  typedef struct packed {
+    chain_t chain;
+    logic   tail_full;
+  } chain_word_t;
+
   // Request pipeline
   logic                           accept;
   lookup_stage_t                  lookup_q;
@@ -92,13 +99,14 @@ module pbm_page_chains
   // Chain state
   logic          [MAX_QUEUES-1:0] live_d;
   logic          [MAX_QUEUES-1:0] live_q;
-  chain_t                         state_ram;
+  chain_word_t                    state_word_ram;
   logic                           state_read;
   queue_t                         state_read_queue;
   logic                           state_write;
   logic                           state_last_valid_q;
   queue_t                         state_last_queue_q;
-  chain_t                         state_last_q;
+  chain_word_t                    state_last_q;
+  chain_word_t                    chain_word;
 
   // Lookup stage
   chain_t                         chain;
@@ -115,6 +123,7 @@ module pbm_page_chains
   logic                           append_ok;
   logic                           append_link;
   chain_t                         chain_next;
+  chain_word_t                    chain_next_word;
   page_block_t                    poison_block;
 
   // Accept a request
@@ -133,10 +142,11 @@ module pbm_page_chains
   // Look up the chain
   // The update of the request ahead writes the chain RAM in the cycle this
   // request reads it, so that chain comes from flops.
-  assign chain = (state_last_valid_q && (state_last_queue_q == lookup_q.req.queue))
-      ? state_last_q : state_ram;
+  assign chain_word = (state_last_valid_q && (state_last_queue_q == lookup_q.req.queue))
+      ? state_last_q : state_word_ram;
+  assign chain = chain_word.chain;
   assign chain_live = live_q[lookup_q.req.queue];
-  assign need_page = !chain_live || (chain.tail_block == page_blocks_i);
+  assign need_page = !chain_live || chain_word.tail_full;
 
   // Take a page
   assign allocate = lookup_q.valid && (lookup_q.req.op == PAGE_OP_APPEND) && need_page
@@ -287,23 +297,26 @@ module pbm_page_chains
     end
   end
 
+  assign chain_next_word.chain = chain_next;
+  assign chain_next_word.tail_full = chain_next.tail_block == page_blocks_i;
+
   pbm_ram_1r1w #(
       .DEPTH(MAX_QUEUES),
-      .WIDTH($bits(chain_t))
+      .WIDTH($bits(chain_word_t))
   ) u_chain_ram (
       .clk_i       (clk_i),
       .write_en_i  (state_write),
       .write_addr_i(update_q.req.queue),
-      .write_data_i(chain_next),
+      .write_data_i(chain_next_word),
       .read_en_i   (state_read),
       .read_addr_i (state_read_queue),
-      .read_data_o (state_ram)
+      .read_data_o (state_word_ram)
   );
 
   // Show the flushed chain to the splice
-  assign flush_head_page_o = state_ram.head_page;
-  assign flush_tail_page_o = state_ram.tail_page;
-  assign flush_pages_o = state_ram.pages;
+  assign flush_head_page_o = state_word_ram.chain.head_page;
+  assign flush_tail_page_o = state_word_ram.chain.tail_page;
+  assign flush_pages_o = state_word_ram.chain.pages;
   assign flush_live_o = live_q[flush_queue_i];
   assign queue_busy_o = (lookup_q.valid && (lookup_q.req.queue == flush_queue_i))
       || (update_q.valid && (update_q.req.queue == flush_queue_i))
@@ -356,7 +369,7 @@ module pbm_page_chains
       state_last_valid_q <= state_write;
       if (state_write) begin
         state_last_queue_q <= update_q.req.queue;
-        state_last_q       <= chain_next;
+        state_last_q       <= chain_next_word;
       end
     end
   end
@@ -402,9 +415,9 @@ module pbm_page_chains
       .splice_valid_i    (splice_write_i),
       .splice_queue_i    (flush_queue_i),
       .splice_live_i     (live_q[flush_queue_i]),
-      .splice_pages_i    (state_ram.pages),
-      .splice_head_page_i(state_ram.head_page),
-      .splice_tail_page_i(state_ram.tail_page),
+      .splice_pages_i    (state_word_ram.chain.pages),
+      .splice_head_page_i(state_word_ram.chain.head_page),
+      .splice_tail_page_i(state_word_ram.chain.tail_page),
       .recycle_valid_i   (recycle_i),
       .recycle_page_i    (recycle_page_i)
   );
@@ -417,6 +430,9 @@ module pbm_page_chains
   `PBM_ASSERT_NEVER(link_word_clash_a,
                     refill_pending_i && update_q.valid && (!update_append || append_link))
   `PBM_ASSERT_NEVER(tail_block_range_a, update_q.valid && update_q.live && tail_past_page)
+  `PBM_ASSERT_NEVER(
+      tail_full_stale_a,
+      lookup_q.valid && chain_live && (chain_word.tail_full != (chain.tail_block == page_blocks_i)))
 `endif
 
 endmodule

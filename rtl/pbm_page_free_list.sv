@@ -63,6 +63,8 @@ module pbm_page_free_list
   page_count_t                           list_count_q;
   page_count_t                           in_use_d;
   page_count_t                           in_use_q;
+  page_count_t                           taken_d;
+  page_count_t                           taken_q;
   logic                                  refill;
   logic                                  refill_pending_q;
   logic                                  prefetch_push;
@@ -88,8 +90,10 @@ module pbm_page_free_list
   assign region_d = clear_i ? ((page_limit_i > ALL_PAGES) ? ALL_PAGES : page_limit_i) : region_q;
 
   // Offer a page
-  // Pages on chains and pages waiting for reads are both taken.
-  assign pages_taken = in_use_q + page_count_t'(release_count_i);
+  // Pages on chains and pages waiting for reads are both taken. Their sum is
+  // kept in its own register, because the limit compare feeds the page take
+  // and through it the link RAM read address.
+  assign pages_taken = taken_q;
   assign below_limit = pages_taken < region_q;
   assign fresh = never_used_q != region_q;
   assign page_source = fresh || prefetch_valid;
@@ -149,14 +153,19 @@ module pbm_page_free_list
     free_head_d = refill_pending_q ? link_next_i : free_head_q;
     list_count_d = list_count_q;
     in_use_d = in_use_q;
+    taken_d = taken_q;
     if (allocate_i) begin
       in_use_d = in_use_d + 1'b1;
+      taken_d  = taken_d + 1'b1;
       if (fresh) begin
         never_used_d = never_used_q + 1'b1;
       end
     end
     if (release_i) begin
       in_use_d = in_use_d - 1'b1;
+    end
+    if (recycle) begin
+      taken_d = taken_d - 1'b1;
     end
     if (recycle_to_list) begin
       free_head_d  = release_page_i;
@@ -169,11 +178,13 @@ module pbm_page_free_list
       free_head_d  = splice_head_page_i;
       list_count_d = list_count_d + splice_pages_i;
       in_use_d     = in_use_d - splice_pages_i;
+      taken_d      = taken_d - splice_pages_i;
     end
     if (clear_i) begin
       never_used_d = '0;
       list_count_d = '0;
       in_use_d     = '0;
+      taken_d      = '0;
     end
   end
 
@@ -183,6 +194,7 @@ module pbm_page_free_list
       free_head_q      <= '0;
       list_count_q     <= '0;
       in_use_q         <= '0;
+      taken_q          <= '0;
       refill_pending_q <= 1'b0;
       exhausted_q      <= 1'b0;
       free_pages_q     <= ALL_PAGES;
@@ -192,6 +204,7 @@ module pbm_page_free_list
       free_head_q      <= free_head_d;
       list_count_q     <= list_count_d;
       in_use_q         <= in_use_d;
+      taken_q          <= taken_d;
       refill_pending_q <= refill;
       region_q         <= region_d;
       exhausted_q      <= pages_taken >= region_q;
@@ -213,6 +226,7 @@ module pbm_page_free_list
   `PBM_ASSERT_NEVER(list_head_pending_a,
                     refill_pending_q && (recycle_to_list || (splice_i == SPLICE_WRITE)))
   `PBM_ASSERT(in_use_range_a, in_use_q <= ALL_PAGES)
+  `PBM_ASSERT(taken_sum_a, taken_q == in_use_q + page_count_t'(release_count_i))
   `PBM_ASSERT(pages_conserved_a, 32'(in_use_q) + 32'(release_count_i) + pages_free == 32'(region_q))
   `PBM_ASSERT(region_range_a, region_q <= ALL_PAGES)
   `PBM_ASSERT_NEVER(page_outside_region_a, allocate_i && (32'(new_page_o) >= 32'(region_q)))

@@ -34,8 +34,13 @@ module pbm_page_links
   logic       link_write;
   page_t      link_write_page;
   page_link_t link_write_data;
+  logic       ram_write_q;
+  page_t      ram_write_page_q;
+  page_link_t ram_write_data_q;
   logic       lookup_hit;
   logic       refill_hit;
+  logic       read_hit_new;
+  logic       read_hit_old;
   logic       link_hit_q;
   page_link_t link_hit_word_q;
 
@@ -70,23 +75,45 @@ module pbm_page_links
     end
   end
 
+  // Register the write
+  // The write address fans out to every macro through a deep buffer tree,
+  // so the selected write lands in the RAM one cycle later and the read
+  // side forwards it for two cycles instead of one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_write_q <= 1'b0;
+    end else begin
+      ram_write_q <= link_write;
+    end
+  end
+
+  // Delayed write address and data
+  // Qualified by ram_write_q, so they need no reset.
+  always_ff @(posedge clk_i) begin
+    if (link_write) begin
+      ram_write_page_q <= link_write_page;
+      ram_write_data_q <= link_write_data;
+    end
+  end
+
   pbm_ram_1r1w #(
       .DEPTH(NUM_PAGES),
       .WIDTH($bits(page_link_t))
   ) u_link_ram (
       .clk_i       (clk_i),
-      .write_en_i  (link_write),
-      .write_addr_i(link_write_page),
-      .write_data_i(link_write_data),
+      .write_en_i  (ram_write_q),
+      .write_addr_i(ram_write_page_q),
+      .write_data_i(ram_write_data_q),
       .read_en_i   (link_read),
       .read_addr_i (link_read_page),
       .read_data_o (link_ram)
   );
 
-  // Forward a write that a read of the same page missed
-  // A link word read in the cycle it was written returns the old word, so the
-  // written word is taken from flops instead. The read and write addresses
-  // fan out to every macro, so the pages are compared ahead of both selects.
+  // Forward the writes that a read of the same page missed
+  // A read returns the old word both in the cycle a write is selected and in
+  // the next one, when the write lands, so the word is taken from flops
+  // instead, the newer write first. The read and write addresses fan out to
+  // every macro, so the pages are compared ahead of both selects.
   always_comb begin
     lookup_hit = 1'b0;
     refill_hit = 1'b0;
@@ -105,14 +132,26 @@ module pbm_page_links
     end
   end
 
+  assign read_hit_new = lookup_read_i ? lookup_hit : (refill_i && refill_hit);
+
+  always_comb begin
+    read_hit_old = 1'b0;
+    if (ram_write_q) begin
+      read_hit_old = lookup_read_i ? (lookup_page_i == ram_write_page_q)
+          : (refill_i && (free_head_i == ram_write_page_q));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_hit_q      <= 1'b0;
       link_hit_word_q <= '0;
     end else begin
-      link_hit_q <= lookup_read_i ? lookup_hit : (refill_i && refill_hit);
-      if (link_write) begin
+      link_hit_q <= read_hit_new || read_hit_old;
+      if (read_hit_new) begin
         link_hit_word_q <= link_write_data;
+      end else if (read_hit_old) begin
+        link_hit_word_q <= ram_write_data_q;
       end
     end
   end

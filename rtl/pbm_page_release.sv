@@ -43,6 +43,8 @@ module pbm_page_release
   read_seq_t read_issued_d;
   read_seq_t read_issued_q;
   read_seq_t read_offset_q;
+  read_seq_t read_base_d;
+  read_seq_t read_base_q;
   read_seq_t read_done;
   read_seq_t reads_open;
   logic read_path_quiet;
@@ -66,8 +68,15 @@ module pbm_page_release
   assign read_issued_d = read_issued_q + read_seq_t'(consume_i);
   assign read_path_quiet = read_path_idle_i;
   assign read_done = read_retired_i + read_offset_q;
-  assign reads_open = read_issued_q - read_done;
   assign release_wait = read_done - release_head.tag;
+
+  // Count open reads
+  // read_retired_i arrives late and the window feeds the request ready, so
+  // the issued count less the offset is kept in its own register and the
+  // window takes one subtraction after the port.
+  assign read_base_d = ((read_path_quiet && read_path_quiet_q) ? read_retired_i : read_base_q)
+      + read_seq_t'(consume_i);
+  assign reads_open = read_base_q - read_retired_i;
 
   assign reads_issued_o = read_issued_d;
   assign window_full_o = reads_open[READ_SEQ_BITS-1];
@@ -76,9 +85,11 @@ module pbm_page_release
     if (!rst_ni) begin
       read_issued_q     <= '0;
       read_offset_q     <= '0;
+      read_base_q       <= '0;
       read_path_quiet_q <= 1'b0;
     end else begin
       read_issued_q     <= read_issued_d;
+      read_base_q       <= read_base_d;
       read_path_quiet_q <= read_path_quiet;
       if (read_path_quiet && read_path_quiet_q) begin
         read_offset_q <= read_issued_q - read_retired_i;
@@ -137,6 +148,7 @@ module pbm_page_release
   `PBM_ASSERT_NEVER(release_tags_ordered_a,
                     push_i && head_valid_o && !clear_i && release_step[READ_SEQ_BITS-1])
   `PBM_ASSERT(reads_window_a, 32'(reads_open) <= 32'(READ_WINDOW))
+  `PBM_ASSERT(read_base_a, read_base_q == read_issued_q - read_offset_q)
   `PBM_ASSERT_NEVER(recycle_early_a, pop_i && !head_reached_o)
   `PBM_ASSERT_NEVER(release_early_a, pop_i && release_wait[READ_SEQ_BITS-1])
   `PBM_ASSERT_KNOWN(read_retired_known_a, read_retired_i)
