@@ -62,15 +62,21 @@ module pbm_find_first #(
   endfunction
 
   // First set bit at or after a start position, wrapping around
+  // Each position is compared with the start, which maps to less and
+  // shallower logic than a mask built by shifting and subtracting.
   function automatic member_t first_member(logic [GROUP-1:0] bits, member_t start);
-    logic [GROUP-1:0] upper;
-    upper = bits & ~((member_bits_t'(1) << start) - 1'b1);
+    member_bits_t upper;
+    for (int unsigned i = 0; i < GROUP; i++) begin
+      upper[i] = bits[i] && (member_t'(i) >= start);
+    end
     return (upper != '0) ? lowest_member(upper) : lowest_member(bits);
   endfunction
 
   function automatic group_t first_group(logic [GROUPS-1:0] bits, group_t start);
-    logic [GROUPS-1:0] upper;
-    upper = bits & ~((group_bits_t'(1) << start) - 1'b1);
+    group_bits_t upper;
+    for (int unsigned i = 0; i < GROUPS; i++) begin
+      upper[i] = bits[i] && (group_t'(i) >= start);
+    end
     return (upper != '0) ? lowest_group(upper) : lowest_group(bits);
   endfunction
 
