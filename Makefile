@@ -133,7 +133,10 @@ format-check:
 
 # Synthesize the full-size design and time it at the slow corner
 # SYNTH_TOP names one unit or submodule to synthesize on its own instead.
+# A flow run that takes longer than SYNTH_TIMEOUT seconds is stopped and
+# fails the target.
 SYNTH_TOP ?= $(TOP)
+SYNTH_TIMEOUT ?= 7200
 SYNTH_WORK := $(CURDIR)/$(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_RESULTS := $(SYNTH_WORK)/results/asap7/pbm/base
 SYNTH_UNIT_ARGS := $(if $(filter $(TOP),$(SYNTH_TOP)),,DESIGN_NAME=$(SYNTH_TOP) SYNTH_KEEP_MODULES=)
@@ -144,9 +147,15 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makef
 synth: $(MACRO_LIB)
 	$(call need,yosys)
 	$(call need,openroad)
+	$(call need,timeout)
 	@mkdir -p $(SYNTH_WORK)
 	rm -rf $(addprefix $(SYNTH_WORK)/,logs objects reports results report.txt sta.log)
-	$(SYNTH_FLOW) synth
+	@status=0; timeout $(SYNTH_TIMEOUT) $(SYNTH_FLOW) synth || status=$$?; \
+	if [ $$status -eq 124 ]; then \
+	  echo "synth: $(SYNTH_TOP) did not finish within $(SYNTH_TIMEOUT) s"; exit 1; \
+	elif [ $$status -ne 0 ]; then \
+	  echo "synth: the flow failed with exit status $$status"; exit 1; \
+	fi
 	$(MAKE) --no-print-directory synth-report
 
 # Buffer and time the netlist of the last synth run at the WC corner

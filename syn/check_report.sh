@@ -5,7 +5,7 @@ set -euo pipefail
 
 report=${1:?usage: check_report.sh REPORT [TOP]}
 top=${2:-pbm_top}
-paths_wanted=20
+paths_wanted=10
 units="top_level ram_macros total"
 if [ "$top" = pbm_top ]; then
   units="pbm_ingress pbm_tail_writer pbm_page_alloc pbm_lookahead pbm_replenish
@@ -53,10 +53,18 @@ elif awk -v s="$slack" 'BEGIN { exit !(s > 1e6 || s < -1e6) }'; then
 fi
 
 # Count the paths
+# A design with fewer register pairs than wanted lists every pair.
+pairs=$(sed -n 's/^register pairs: \([0-9]\+\)$/\1/p' "$report")
+stated=$(sed -n 's/^paths listed: \([0-9]\+\)$/\1/p' "$report")
 listed=$(grep -cE '^ *[0-9]+ slack -?[0-9.]+ ps, [0-9]+ levels$' "$report" || true)
 detailed=$(grep -c '^Startpoint:' "$report" || true)
-if [ "$listed" -eq 0 ] || [ "$listed" -gt "$paths_wanted" ]; then
-  fail "$listed paths listed, 1 to $paths_wanted wanted"
+if [ -z "$pairs" ] || [ -z "$stated" ]; then
+  fail "register pair or path count is missing or unparsed"
+else
+  wanted=$(( pairs < paths_wanted ? pairs : paths_wanted ))
+  if [ "$wanted" -eq 0 ] || [ "$listed" -ne "$wanted" ] || [ "$stated" -ne "$listed" ]; then
+    fail "$listed paths listed and $stated stated, $wanted wanted from $pairs register pairs"
+  fi
 fi
 [ "$detailed" -eq "$listed" ] || fail "$detailed paths detailed, $listed listed"
 if grep -q '(no source attribute)' "$report"; then

@@ -9,7 +9,7 @@ foreach name {
   }
 }
 
-# A unit synthesized on its own is reported as one top-level row
+# A unit synthesized on its own is reported by the submodules below it
 set top $::env(REPORT_TOP)
 set units {}
 if {$top eq "pbm_top"} {
@@ -18,7 +18,7 @@ if {$top eq "pbm_top"} {
     pbm_replenish pbm_mem_port pbm_head_egress pbm_regs
   }
 }
-set path_count 20
+set path_count 10
 set max_fanout 16
 set path_search 20000
 
@@ -68,6 +68,15 @@ while {[gets $netlist line] >= 0} {
   }
 }
 close $netlist
+
+if {$top ne "pbm_top"} {
+  foreach path [array names path_module] {
+    if {$path ne "" && [string first . $path] < 0} {
+      lappend units [lindex [split $path_module($path) "\$"] 0]
+    }
+  }
+  set units [lsort -unique $units]
+}
 
 # Split a flat instance name into its module instance path and local name
 proc split_path {name} {
@@ -246,13 +255,14 @@ set paths [find_timing_paths -path_delay max -group_path_count $path_search \
   -endpoint_path_count 1 -sort_by_slack]
 set kept {}
 array set seen {}
+set pairs 0
 foreach path $paths {
   set key "[family_of [get_property $path startpoint]] [family_of [get_property $path endpoint]]"
   if {![info exists seen($key)]} {
     set seen($key) 1
-    lappend kept $path
-    if {[llength $kept] == $path_count} {
-      break
+    incr pairs
+    if {[llength $kept] < $path_count} {
+      lappend kept $path
     }
   }
 }
@@ -260,8 +270,11 @@ foreach path $paths {
 puts $report ""
 puts $report "## Worst setup paths"
 puts $report ""
-puts $report "[llength $kept] paths, the worst of each pair of start and end registers\
-  among the $path_search worst endpoints."
+puts $report "The worst path of each pair of start and end registers, among the\
+  $path_search worst endpoints, for the $path_count worst pairs."
+puts $report ""
+puts $report "register pairs: $pairs"
+puts $report "paths listed: [llength $kept]"
 puts $report ""
 set index 0
 foreach path $kept {
