@@ -122,16 +122,23 @@ class ReadScheduler:
 
     Each burst aims at its own target cycle for the last beat. Beats of one
     ID leave in order. A burst is sent early only when waiting would make an
-    earliest-deadline-first schedule miss a deadline less the margin. With a
-    margin of zero and every target at the deadline, this is the latest
-    schedule of the bursts known so far, the one built backwards from the
-    deadlines with the earliest deadline placed last.
+    earliest-deadline-first schedule miss a deadline less the margin.
+
+    With latest set, the oldest burst starts only when waiting one more
+    edge would cost a deadline less the margin. Besides the bursts held,
+    that counts a read on a free ID whose AR comes in the next cycle, as
+    long as sending from now on could still meet it. One AR comes per cycle,
+    so a run of back-to-back ARs is met whenever each of its reads could be
+    met from the edge before its AR. With a margin of zero, spread-out reads
+    keep their last beat at the deadline while the channel has room for one
+    more burst.
     """
 
-    def __init__(self, interleave=False, rng=None, margin=0):
+    def __init__(self, interleave=False, rng=None, margin=0, latest=False):
         self.interleave = interleave
         self.rng = rng
         self.margin = margin
+        self.latest = latest
         self.bursts = []
         self.current = None
         self.missed = []
@@ -169,6 +176,32 @@ class ReadScheduler:
                 return False
         return True
 
+    def _meets(self, sample, start, coming):
+        """True when the bursts held, sent one after another in deadline order from
+        start on, meet their deadlines, and so does a read whose AR comes in the
+        cycle after this sample edge, if coming is set."""
+        free = start
+        beats = 0
+        for burst in sorted(self.bursts, key=lambda b: (b.deadline, b.sequence)):
+            free += burst.remaining
+            beats = burst.beats
+            if free - 1 > burst.deadline - self.margin:
+                return False
+        if coming:
+            release = sample + 1
+            free = max(free, release) + beats
+            if free - 1 > release - PUSH_AHEAD + READ_LATENCY_MAX - self.margin:
+                return False
+        return True
+
+    def must_start(self, sample):
+        """True when the latest schedule has to start a burst at this sample edge."""
+        if not self._meets(sample, sample + 1, False):
+            return True
+        if len(self.bursts) >= MAX_READS_OUTSTANDING:
+            return False
+        return self._meets(sample, sample, True) and not self._meets(sample, sample + 1, True)
+
     def pick(self, sample):
         """Return (burst, beat index) for this sample edge, or None."""
         if not self.bursts:
@@ -176,6 +209,10 @@ class ReadScheduler:
         burst = None
         if self.current is not None and not self.interleave:
             burst = self.current
+        elif self.latest and not self.interleave:
+            candidates = self._candidates()
+            if candidates and self.must_start(sample):
+                burst = min(candidates, key=lambda b: (b.deadline, b.sequence))
         else:
             candidates = self._candidates()
             if not candidates:
@@ -336,7 +373,7 @@ class DramShim:
         self.mode = mode
         self.latest = self.config.read_latency == "max"
         self.reads = ReadScheduler(self.config.interleave, rng,
-                                   margin=0 if self.latest else RESERVE_MIN)
+                                   margin=0 if self.latest else RESERVE_MIN, latest=self.latest)
         self.read_ids = {}
         self.read_sequence = 0
         self.write_addresses = deque()
@@ -523,8 +560,9 @@ class DramShim:
         # Grow the scheduler's reserve with the worst queueing the manager has caused so far
         self.eager_queueing = max(self.eager_queueing, start - now - PUSH_AHEAD)
         # Keep the max setting on the latest schedule until reads queue in an eager memory,
-        # and from then on keep that queueing plus two bursts in reserve. A burst held back
-        # to its deadline misses it when a bunch of later reads arrives before it is sent.
+        # and from then on keep that queueing plus two bursts in reserve. Reads that once
+        # came faster than the R channel can do so again, and a schedule that holds every
+        # read to its deadline has no time left to catch up on them.
         if self.latest:
             self.reads.margin = self.eager_queueing + 2 * beats if self.eager_queueing else 0
         else:

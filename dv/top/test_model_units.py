@@ -391,6 +391,118 @@ def test_read_scheduler_random_meets_deadlines_and_reorders(interleave):
         assert switches > 0
 
 
+def latest_first_start(bursts):
+    """Edge at which the oldest burst held must start, packing the bursts backwards
+    from the latest deadline."""
+    end = None
+    start = None
+    for burst in sorted(bursts, key=lambda b: (b.deadline, b.sequence), reverse=True):
+        end = burst.deadline if end is None else min(burst.deadline, end)
+        start = end - burst.remaining + 1
+        end = start - 1
+    return start
+
+
+def latest_must_start(bursts, sample, beats):
+    """Whether the max setting starts a burst at this sample edge, by backward packing:
+    when the bursts held leave it no later edge, or when a read whose AR comes in the
+    next cycle could be met now but not from the next edge."""
+    if latest_first_start(bursts) <= sample:
+        return True
+    if len(bursts) >= 32:
+        return False
+    coming = ReadBurst(0, 0, beats, sample - 1, sample - 1 + READ_LATENCY_MAX, 1 << 30)
+    return latest_first_start(list(bursts) + [coming]) == sample
+
+
+def drive_latest(arrivals, beats):
+    """Run the max setting's schedule over ARs at the given cycles, checking each
+    edge against the backward packing; return the last-beat latency of every read."""
+    scheduler = ReadScheduler(latest=True)
+    bursts = [ReadBurst(k % 32, 0, beats, arrival, arrival + READ_LATENCY_MAX, k)
+              for k, arrival in enumerate(arrivals)]
+    pending = deque(bursts)
+    latency = {}
+    sample = 0
+    while pending or len(scheduler):
+        while pending and pending[0].arrival + 2 <= sample:
+            scheduler.add(pending.popleft())
+        idle = scheduler.current is None and len(scheduler) > 0
+        due = latest_must_start(scheduler.bursts, sample, beats) if idle else None
+        picked = scheduler.pick(sample)
+        if idle:
+            assert (picked is not None) == due, f"edge {sample}"
+        if picked is not None and picked[1] == beats - 1:
+            latency[picked[0].sequence] = sample - picked[0].arrival
+        sample += 1
+    assert not scheduler.missed
+    return [latency[burst.sequence] for burst in bursts]
+
+
+def outstanding_reads(arrivals, latencies, cycle):
+    return sum(1 for arrival, latency in zip(arrivals, latencies)
+               if arrival <= cycle < arrival + latency)
+
+
+@pytest.mark.parametrize("beats", [4, 8, 16])
+def test_latest_reads_back_to_back(beats):
+    count = READ_LATENCY_MAX // beats
+    arrivals = list(range(100, 100 + count))
+    latencies = drive_latest(arrivals, beats)
+    assert latencies[-1] == READ_LATENCY_MAX
+    # Each earlier read ends one burst before the next, as the channel allows
+    for index in range(count - 1):
+        assert arrivals[index] + latencies[index] == arrivals[index + 1] + latencies[index + 1] - beats
+
+
+@pytest.mark.parametrize("beats, gaps", [(4, (5, 9)), (8, (9, 14)), (16, (20, 28))])
+def test_latest_reads_spread_out(beats, gaps):
+    rng = random.Random(f"latest-spread-{beats}-aster")
+    arrivals = [0]
+    for _ in range(300):
+        arrivals.append(arrivals[-1] + rng.randint(*gaps))
+    latencies = drive_latest(arrivals, beats)
+    assert latencies == [READ_LATENCY_MAX] * len(arrivals)
+    assert max(outstanding_reads(arrivals, latencies, cycle) for cycle in arrivals) <= 32
+
+
+def test_latest_reads_bunch_after_spread_out_stretch():
+    """Mode 2 reads spread out for a long stretch, then one AR per cycle on every free ID."""
+    rng = random.Random("latest-bunch-juniper")
+    beats = 4
+    arrivals = [0]
+    while arrivals[-1] < 1500:
+        arrivals.append(arrivals[-1] + rng.randint(5, 7))
+    spread = len(arrivals)
+    # Count the reads still held at the deadline when the bunch starts
+    first = arrivals[-1] + 1
+    held = sum(1 for arrival in arrivals if first < arrival + READ_LATENCY_MAX)
+    arrivals += [first + index for index in range(32 - held)]
+    latencies = drive_latest(arrivals, beats)
+    assert 32 - held >= 8
+    assert max(outstanding_reads(arrivals, latencies, cycle) for cycle in arrivals) <= 32
+    assert all(latency == READ_LATENCY_MAX for arrival, latency in zip(arrivals, latencies)
+               if arrival + latency < first)
+    assert latencies[-1] == READ_LATENCY_MAX
+    assert min(latencies[spread:]) < READ_LATENCY_MAX
+
+
+def test_latest_reads_keep_the_margin():
+    scheduler = ReadScheduler(latest=True, margin=20)
+    bursts = [ReadBurst(k % 32, 0, 8, 12 * k, 12 * k + READ_LATENCY_MAX, k) for k in range(50)]
+    pending = deque(bursts)
+    last = {}
+    sample = 0
+    while pending or len(scheduler):
+        while pending and pending[0].arrival + 2 <= sample:
+            scheduler.add(pending.popleft())
+        picked = scheduler.pick(sample)
+        if picked is not None and picked[1] == 7:
+            last[picked[0].sequence] = sample - picked[0].arrival
+        sample += 1
+    assert sorted(set(last.values())) == [READ_LATENCY_MAX - 20]
+
+
 @pytest.mark.parametrize("kind", ["max", "random"])
 def test_stall_pattern_keeps_acceptance_rule(kind):
     pattern = iter(StallPattern(kind, random.Random("stall-hazel")))
