@@ -72,7 +72,7 @@ module pbm_cover_checker
     moment_t decision;
     moment_t grant;
     moment_t commit;
-    moment_t start;
+    moment_t request;
     moment_t reserve;
     moment_t read;
     moment_t visible;
@@ -81,14 +81,19 @@ module pbm_cover_checker
   // Time is counted in advance cycles, one per request event of the delay
   // line, phantom events included. A decision is stamped with the event that
   // ended its decision period, at the launch of its tournament, and its grant
-  // carries that stamp. A cell that was committed after its grant starts at
-  // its commit instead, because the cover cannot start before the cell exists.
-  // A cell ends at the cycle it becomes visible to egress: a transferred cell
-  // at its head append, a block cell at its landing.
+  // carries that stamp. A cell ends at the cycle it becomes visible to
+  // egress: a transferred cell at its head append, a block cell at its
+  // landing. Block cells and cells stored before their grant must be visible
+  // within L of the decision. A transferred cell committed after its grant is
+  // held to the exit of its own request instead, which comes D advance cycles
+  // after that request's event, and the landing may come one cycle after the
+  // exit, which has the exit's event count.
   logic ecqf;
   int unsigned block_cells;
   int unsigned block_shift;
   logic period_end;
+  logic request_taken;
+  queue_t request_queue;
 
   // Measured figures, read by the testbench at the end of a run
   /* verilator lint_off UNUSEDSIGNAL */
@@ -97,6 +102,8 @@ module pbm_cover_checker
   longint unsigned measured_q;
   longint unsigned over_q;
   logic faulted_q;
+  longint unsigned late_cells_q;
+  longint late_spare_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Worst cell and cells over the cover of each path
@@ -124,9 +131,11 @@ module pbm_cover_checker
   moment_t grant_moment_q[MAX_QUEUES][GRANT_RING];
   int unsigned granted_q[MAX_QUEUES];
   int unsigned committed_q[MAX_QUEUES];
+  int unsigned requested_q[MAX_QUEUES];
   int unsigned appended_q[MAX_QUEUES];
   moment_t late_stamp_q[longint unsigned];
   moment_t commit_stamp_q[longint unsigned];
+  moment_t request_stamp_q[longint unsigned];
   logic [CELL_SLOTS-1:0] owned_q;
   queue_t owner_queue_q[CELL_SLOTS];
   int unsigned owner_index_q[CELL_SLOTS];
@@ -139,9 +148,8 @@ module pbm_cover_checker
   block_pointer_t block_head_q;
 
   // Results of the cells that became visible in this cycle
-  logic visible_q;
-  int unsigned latency_q;
-  queue_t latency_queue_q;
+  logic broken_q;
+  logic reported_q;
   logic ungranted_q;
   logic block_mismatch_q;
 
@@ -149,6 +157,11 @@ module pbm_cover_checker
   assign block_cells = int'(block_cells_i);
   assign block_shift = int'(block_shift_i);
   assign period_end = request_valid_i && ecqf && !clear_i && (phase_q == block_cells - 1);
+
+  // Take requests from the top-level port, since the request event carries
+  // no queue
+  assign request_taken = pbm_top.deq_valid_i && pbm_top.deq_ready_o;
+  assign request_queue = pbm_top.deq_queue_i;
 
   // Sample the present moment, counting this cycle's request event. Time is
   // taken only at events, so that nothing in the checker toggles while the
@@ -172,13 +185,51 @@ module pbm_cover_checker
     return (left > right) ? left : right;
   endfunction
 
+  function automatic longint after(longint unsigned from, longint unsigned to);
+    return longint'(to) - longint'(from);
+  endfunction
+
+  // Delay-line entries of the lookahead mode with this block size
+  function automatic longint unsigned delay_entries();
+    for (int unsigned mode = 0; mode < NUM_MODES; mode++) begin
+      if (pbm_top.MODE_TABLE[mode].policy == POLICY_ECQF &&
+          int'(pbm_top.MODE_TABLE[mode].block_cells) == block_cells) begin
+        return longint'(pbm_top.MODE_TABLE[mode].delay_entries);
+      end
+    end
+    return 0;
+  endfunction
+
+  // Print the steps of one cell, in advance cycles after its decision
+  function automatic void show_trace(logic first, trace_t trace);
+    longint unsigned origin;
+    origin = trace.decision.advance;
+    $display("latency cover: %s: queue %0d cell %0d (%s), decision at %0t, %s %0d, %0d, %0d",
+             first ? "first over" : "worst cell", trace.queue, trace.index, trace.path.name(),
+             trace.decision.stamp, "then grant, commit and visible at", after(origin,
+                                                                              trace.grant.advance),
+             after(origin, trace.commit.advance), after(origin, trace.visible.advance));
+    if (trace.request.advance != 0) begin
+      $display("latency cover: %s: request at %0t, %0d advance cycles before it is visible",
+               first ? "first over" : "worst cell", trace.request.stamp, after(
+               trace.request.advance, trace.visible.advance));
+    end
+    $display("latency cover: %s: grant, commit, reservation, read and visible at %s",
+             first ? "first over" : "worst cell",
+             $sformatf("%0t, %0t, %0t, %0t, %0t", trace.grant.stamp, trace.commit.stamp,
+                       trace.reserve.stamp, trace.read.stamp, trace.visible.stamp));
+  endfunction
+
   // Measure a cell as it becomes visible to egress
   function automatic void see_cell(queue_t queue, int unsigned index, path_e path, moment_t reserve,
                                    moment_t read);
     longint unsigned key;
     trace_t trace;
+    longint unsigned start;
     int unsigned grant;
     int unsigned latency;
+    longint spare;
+    logic late;
     key = cell_key(queue, index);
     grant = index >> block_shift;
     trace.path = path;
@@ -187,39 +238,86 @@ module pbm_cover_checker
     trace.decision = grant_decision_q[queue][grant%GRANT_RING];
     trace.grant = grant_moment_q[queue][grant%GRANT_RING];
     trace.commit = '0;
+    trace.request = '0;
     if (commit_stamp_q.exists(key)) begin
       trace.commit = commit_stamp_q[key];
       commit_stamp_q.delete(key);
     end
-    trace.start = trace.decision;
+    start = trace.decision.advance;
     trace.reserve = reserve;
     trace.read = read;
     trace.visible = now();
+    late = 1'b0;
     if (late_stamp_q.exists(key)) begin
-      trace.start = late_stamp_q[key];
-      trace.path  = PATH_LATE_COMMIT;
+      late = path == PATH_TRANSFER;
       late_stamp_q.delete(key);
     end
-    latency = int'(span(trace.start.advance, trace.visible.advance));
+    if (late) begin
+      trace.path = PATH_LATE_COMMIT;
+      start = trace.commit.advance;
+    end
+    if (request_stamp_q.exists(key)) begin
+      trace.request = request_stamp_q[key];
+      request_stamp_q.delete(key);
+    end
+    latency = int'(span(start, trace.visible.advance));
     ungranted_q = ungranted_q || (grant >= granted_q[queue]) ||
         (granted_q[queue] - grant > GRANT_RING);
 
-    // Worst of the path
+    // Hold the cell to its rule
     if (!faulted_q) begin
+      measured_q++;
       path_cells_q[trace.path]++;
-      if (latency > LATENCY_COVER) begin
-        path_over_q[trace.path]++;
+      if (late) begin
+        // A cell seen before its request has come has the whole line to spare
+        spare = longint'(delay_entries());
+        if (trace.request.advance != 0) begin
+          spare = longint'(delay_entries()) - after(trace.request.advance, trace.visible.advance);
+        end
+        if (late_cells_q == 0 || spare < late_spare_q) begin
+          late_spare_q = spare;
+          path_trace_q[trace.path] = trace;
+        end
+        late_cells_q++;
+        if (spare < 0) begin
+          path_over_q[trace.path]++;
+          over_q++;
+          broken_q = 1'b1;
+        end
+      end else begin
+        if (latency > LATENCY_COVER) begin
+          path_over_q[trace.path]++;
+          over_q++;
+          broken_q = 1'b1;
+        end
+        if (latency > path_worst_q[trace.path]) begin
+          path_worst_q[trace.path] = latency;
+          path_trace_q[trace.path] = trace;
+        end
+        if (latency > worst_q) begin
+          worst_q = latency;
+          worst_queue_q = queue;
+        end
       end
-      if (latency > path_worst_q[trace.path]) begin
-        path_worst_q[trace.path] = latency;
-        path_trace_q[trace.path] = trace;
+      if (broken_q && !reported_q) begin
+        reported_q = 1'b1;
+        if (late) begin
+          $display("latency cover: queue %0d cell %0d visible at %0t, %0d advance cycles %s",
+                   queue, index, trace.visible.stamp, -spare,
+                   "after the exit of its request, the egress margin included");
+        end else begin
+          $display("latency cover: queue %0d cell %0d visible at %0t, %0d advance cycles %s %0d",
+                   queue, index, trace.visible.stamp, latency, "after its decision, over L =",
+                   LATENCY_COVER);
+        end
+        show_trace(1'b1, trace);
       end
     end
 
     // Step lengths
     longest_tournament_q =
         larger(longest_tournament_q, span(trace.decision.advance, trace.grant.advance));
-    if (trace.path == PATH_LATE_COMMIT) begin
+    if (late) begin
       longest_late_q = larger(longest_late_q, longint'(latency));
     end else if (path == PATH_TRANSFER) begin
       longest_transfer_q =
@@ -229,13 +327,6 @@ module pbm_cover_checker
       longest_read_cmd_q = larger(longest_read_cmd_q, span(reserve.advance, read.advance));
       longest_read_q = larger(longest_read_q, span(read.advance, trace.visible.advance));
     end
-
-    if (!visible_q || (latency > latency_q)) begin
-      latency_q = latency;
-      latency_queue_q = queue;
-    end
-    visible_q = 1'b1;
-    measured_q++;
   endfunction
 
   // Forget the cells of a detached queue
@@ -251,9 +342,15 @@ module pbm_cover_checker
         keys.push_back(key);
       end
     end
+    foreach (request_stamp_q[key]) begin
+      if (queue_t'(key >> 32) == queue) begin
+        keys.push_back(key);
+      end
+    end
     foreach (keys[i]) begin
       late_stamp_q.delete(keys[i]);
       commit_stamp_q.delete(keys[i]);
+      request_stamp_q.delete(keys[i]);
     end
     for (int unsigned s = 0; s < CELL_SLOTS; s++) begin
       if (owner_queue_q[s] == queue) begin
@@ -277,16 +374,16 @@ module pbm_cover_checker
       for (int unsigned q = 0; q < MAX_QUEUES; q++) begin
         granted_q[q]   = 0;
         committed_q[q] = 0;
+        requested_q[q] = 0;
         appended_q[q]  = 0;
       end
       late_stamp_q.delete();
       commit_stamp_q.delete();
+      request_stamp_q.delete();
       owned_q = '0;
       block_count_q = 0;
       block_head_q = '0;
-      visible_q = 1'b0;
-      latency_q = 0;
-      latency_queue_q = '0;
+      broken_q = 1'b0;
       ungranted_q = 1'b0;
       block_mismatch_q = 1'b0;
       if (!rst_ni) begin
@@ -295,6 +392,9 @@ module pbm_cover_checker
         measured_q = 0;
         over_q = 0;
         faulted_q = 1'b0;
+        late_cells_q = 0;
+        late_spare_q = 0;
+        reported_q = 1'b0;
         since_reset_q = 0;
         for (int unsigned path = 0; path < PATHS; path++) begin
           path_worst_q[path] = 0;
@@ -312,8 +412,7 @@ module pbm_cover_checker
     end else begin
       queue_t queue;
       block_pointer_t tail;
-      visible_q = 1'b0;
-      latency_q = 0;
+      broken_q = 1'b0;
       ungranted_q = 1'b0;
       block_mismatch_q = 1'b0;
       decision_unmatched_q = 1'b0;
@@ -344,6 +443,21 @@ module pbm_cover_checker
       end
       if (request_valid_i && ecqf) begin
         phase_q = (phase_q == block_cells - 1) ? 0 : phase_q + 1;
+      end
+
+      // Stamp the request of a cell committed after its grant
+      // A request sees only the commits of earlier cycles, and its own event
+      // follows in the next cycle. A request for an invalid queue finds no
+      // commit, so it is never counted.
+      if (request_taken && ecqf) begin
+        queue = request_queue;
+        if (committed_q[queue] > requested_q[queue]) begin
+          if (late_stamp_q.exists(cell_key(queue, requested_q[queue]))) begin
+            request_stamp_q[cell_key(queue, requested_q[queue])] = '{advance: now().advance + 1,
+                                                                     stamp: $time};
+          end
+          requested_q[queue]++;
+        end
       end
 
       // Stamp commits, marking cells committed after their grant
@@ -400,6 +514,7 @@ module pbm_cover_checker
       if (flush_detach_i) begin
         granted_q[flush_queue_i]   = 0;
         committed_q[flush_queue_i] = 0;
+        requested_q[flush_queue_i] = 0;
         appended_q[flush_queue_i]  = 0;
         forget_queue(flush_queue_i);
       end
@@ -413,60 +528,44 @@ module pbm_cover_checker
       if (request_valid_i) begin
         advance_q++;
       end
-      if (visible_q && !faulted_q) begin
-        if (latency_q > LATENCY_COVER) begin
-          over_q++;
-        end
-        if (latency_q > worst_q) begin
-          worst_q = latency_q;
-          worst_queue_q = latency_queue_q;
-        end
-      end
     end
   end
   /* verilator lint_on BLKSEQ */
 
-  function automatic longint after(longint unsigned from, longint unsigned to);
-    return longint'(to) - longint'(from);
-  endfunction
-
-  // Report where the worst cell of each path spent its time
+  // Report the figures in one line, and where the time went once a cell broke
+  // its rule
   final begin
-    for (int unsigned path = 0; path < PATHS; path++) begin
-      trace_t trace;
-      longint unsigned origin;
-      trace  = path_trace_q[path];
-      origin = trace.decision.advance;
-      if (path_cells_q[path] != 0) begin
-        $display("latency cover: %s cells %0d, worst %0d, %0d over %0d, queue %0d cell %0d",
-                 trace.path.name(), path_cells_q[path], path_worst_q[path], path_over_q[path],
-                 LATENCY_COVER, trace.queue, trace.index);
-        $display("latency cover: %s worst decision at advance %0d (%0t), grant %0d later",
-                 trace.path.name(), origin, trace.decision.stamp, after(origin, trace.grant.advance
-                 ));
-        $display("latency cover: %s worst start %0d, reservation %0d, read %0d, visible %0d",
-                 trace.path.name(), after(origin, trace.start.advance), after(origin,
-                                                                              trace.reserve.advance
-                 ), after(origin, trace.read.advance), after(origin, trace.visible.advance));
-        $display("latency cover: %s worst commit %0d; %s at %0t, %0t, %0t, %0t, %0t, %0t",
-                 trace.path.name(), after(origin, trace.commit.advance),
-                 "decision, grant, commit, reservation, read and visible", trace.decision.stamp,
-                 trace.grant.stamp, trace.commit.stamp, trace.reserve.stamp, trace.read.stamp,
-                 trace.visible.stamp);
-      end
+    if (measured_q == 0) begin
+      $display("latency cover: no cell measured (lookahead modes only)");
+    end else if (late_cells_q == 0) begin
+      $display("latency cover: worst %0d of L = %0d (queue %0d), %0d of %0d cells late", worst_q,
+               LATENCY_COVER, worst_queue_q, over_q, measured_q);
+    end else begin
+      $display("latency cover: worst %0d of L = %0d (queue %0d), %0d of %0d cells late, %s %0d",
+               worst_q, LATENCY_COVER, worst_queue_q, over_q, measured_q,
+               "least spare to the exit of a cell committed after its grant", late_spare_q);
     end
-    $display("latency cover: longest decision to grant %0d, grant to transfer %0d, %s %0d",
-             longest_tournament_q, longest_transfer_q, "commit to cell", longest_late_q);
-    $display("latency cover: longest grant to reservation %0d, to read command %0d, %s %0d",
-             longest_reserve_q, longest_read_cmd_q, "to landing", longest_read_q);
+    if (faulted_q) begin
+      $display("latency cover: measured until the memory broke its contract");
+    end
+    if (over_q != 0) begin
+      for (int unsigned path = 0; path < PATHS; path++) begin
+        path_e kind;
+        kind = path_e'(path);
+        if (path_cells_q[path] != 0) begin
+          $display("latency cover: %s cells %0d, %0d over, worst %0d", kind.name(),
+                   path_cells_q[path], path_over_q[path], path_worst_q[path]);
+          show_trace(1'b0, path_trace_q[path]);
+        end
+      end
+      $display("latency cover: longest decision to grant %0d, grant to transfer %0d, %s %0d",
+               longest_tournament_q, longest_transfer_q, "commit to cell", longest_late_q);
+      $display("latency cover: longest grant to reservation %0d, to read command %0d, %s %0d",
+               longest_reserve_q, longest_read_cmd_q, "to landing", longest_read_q);
+    end
   end
 
-  // Runs in which the memory keeps its contract still exceed the cover (see
-  // README, Known issues), so the check is compiled only on request and the
-  // figures are logged.
-`ifdef PBM_CHECK_LATENCY_COVER
-  `PBM_ASSERT(latency_cover_a, visible_q && !faulted_q |-> (latency_q <= LATENCY_COVER))
-`endif
+  `PBM_ASSERT_NEVER(latency_cover_a, broken_q)
   `PBM_ASSERT_NEVER(cell_ungranted_a, ungranted_q)
   `PBM_ASSERT_NEVER(block_order_a, block_mismatch_q)
   `PBM_ASSERT_NEVER(decision_unmatched_a, decision_unmatched_q)

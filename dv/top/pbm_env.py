@@ -10,7 +10,7 @@ from cocotb.triggers import Lock, ReadWrite, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from pbm_memory import DramShim, ShimConfig
-from pbm_model import LATENCY_COVER, MODES, PAGE_COUNT, SLOTS, PbmModel
+from pbm_model import MODES, PAGE_COUNT, SLOTS, PbmModel
 from pbm_scoreboard import Failure, Scoreboard
 from pbm_traffic import Availability
 
@@ -794,23 +794,13 @@ class PbmEnv:
         return seen
 
     def report_latency_cover(self):
-        """Log the largest decision-to-visible time of the RTL cover checker."""
+        """Read the cover checker's figures, which it prints itself at the end of the run."""
         try:
             checker = self.dut.u_pbm_top.u_cover_checker
-            worst = int(checker.worst_q.value)
-            cells = int(checker.measured_q.value)
-            faulted = int(checker.faulted_q.value)
-            over = int(checker.over_q.value)
+            self.latency_cover = int(checker.worst_q.value)
+            self.latency_cover_over = int(checker.over_q.value)
         except (AttributeError, ValueError) as error:
             self.problem(self.cycle, None, "the cover checker's figures readable", f"{error!r}")
-            return
-        self.latency_cover = worst
-        if self.model.mode.number == 2:
-            self.log.info(f"[{self.seed}] latency cover: not measured in mode 2")
-            return
-        note = ", until the memory broke its contract" if faulted else ""
-        self.log.info(f"[{self.seed}] latency cover: {worst} advance cycles (budget "
-                      f"{LATENCY_COVER}), {cells} cells measured since the last reset, {over} over the budget{note}")
 
     def failure_text(self, headline):
         sb = self.scoreboard
