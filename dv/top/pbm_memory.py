@@ -956,4 +956,7 @@ class DramShim:
         if self.read_excess:
             text += (f"; read demand exceeded one beat per cycle by {self.read_excess} beats "
                      f"(ARs up to cycle {self.read_excess_cycle})")
+        if self.latest:
+            text += (f"; reads queued up to {self.eager_queueing} cycles in an eager memory, "
+                     f"{self.reads.margin} cycles kept in reserve")
         return text
