@@ -19,6 +19,7 @@ DEEP_FILL = 8_000
 
 MAX_LATENCY = ShimConfig(read_latency="max", write_latency="max")
 AT_LIMITS = ShimConfig(read_latency="max", write_latency="max", stall="max")
+LATEST_READS = ShimConfig(read_latency="max", stall="max")
 
 
 def check_short_delay(env):
@@ -156,12 +157,12 @@ def require_reads(env, least):
 
 
 # Use case 1 in low-latency mode
-async def full_rate(dut, name, pattern):
+async def full_rate(dut, name, pattern, shim=None):
     def before_end(env):
         check_short_delay(env)
         report_memory(env)
 
-    await run_case(dut, seed_name(name, "aster"), MODE, pattern, RUN_CYCLES,
+    await run_case(dut, seed_name(name, "aster"), MODE, pattern, RUN_CYCLES, shim=shim,
                    before_end=before_end)
 
 
@@ -181,6 +182,24 @@ async def uc1_mode2_hot_spot(dut):
 async def uc1_mode2_fill_drain(dut):
     """Mode 2, every queue filled, then drained one queue at a time."""
     await full_rate(dut, "uc1-mode2-fill-drain", FillDrain)
+
+
+@cocotb.test()
+async def uc1_mode2_uniform_max(dut):
+    """Mode 2, uniform traffic, reads on the latest schedule and the longest acceptance stalls."""
+    await full_rate(dut, "uc1-mode2-uniform-max", Uniform, LATEST_READS)
+
+
+@cocotb.test()
+async def uc1_mode2_hot_spot_max(dut):
+    """Mode 2, four hot queues, reads on the latest schedule and the longest acceptance stalls."""
+    await full_rate(dut, "uc1-mode2-hot-spot-max", HotSpot, LATEST_READS)
+
+
+@cocotb.test()
+async def uc1_mode2_fill_drain_max(dut):
+    """Mode 2, fill then drain, reads on the latest schedule and the longest acceptance stalls."""
+    await full_rate(dut, "uc1-mode2-fill-drain-max", FillDrain, LATEST_READS)
 
 
 # Use case 2: every cell through DRAM at the longest read latency and the stall limit
