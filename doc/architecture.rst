@@ -473,10 +473,21 @@ copies that are written together.
      - head_egress
      - 2 x 2,048 x 11
      - 1 write (egress free or reclaim release), 1 read (prefetch refill)
-   * - Head list head, tail and count (flops)
+   * - Head list tail words (tail, first, pushed count), two copies
      - head_egress
-     - 512 x 37
-     - 1 append and 1 pop per cycle
+     - 2 x 512 x 37
+     - 1 write to both (append stage). 1 read per copy: pop lookup, append
+       or flush detach.
+   * - Head list head words (head, popped count), two copies
+     - head_egress
+     - 2 x 512 x 25
+     - 1 write to both (pop advance). 1 read per copy: pop lookup, append
+       or flush detach.
+   * - Head list non-empty, advanced, below-target and short flags (flops)
+     - head_egress
+     - 4 x 512 x 1
+     - 1 append, 1 pop and 1 detach update per cycle, all read at once for
+       ``head_short``
    * - Landed flags (flops)
      - head_egress
      - 4,096 x 1
@@ -691,10 +702,11 @@ it holds back retirement.
    * - Cycle
      - Work
    * - 0
-     - ``exit`` valid.
+     - ``exit`` valid. Read the queue's list words.
    * - 1
      - Wait stage. Pop the head of the queue's head list. One exit that
-       arrives as a stall begins waits in a spare entry.
+       arrives as a stall begins waits in a spare entry and reads the list
+       words again in every cycle it waits.
    * - 2
      - Land stage. Check the slot's landed flag, stall while it is clear,
        read the cell RAM half. A landing for the slot in this cycle is taken
@@ -712,6 +724,42 @@ every entry in the pipeline plus the next exit, and no exit stalls. A
 list and enters the 4-entry read command FIFO in the same cycle. The group is
 refilled from the two per-half prefetches, two slots per cycle, and its
 b - 1 links are written before the group is offered again.
+
+The head lists keep two words per queue in RAMs, each with one writer. The
+append side writes the tail word (tail, first slot, pushed count) and the pop
+side writes the head word (head, popped count). Both counts start from zero
+with the list, and the count of a list is pushed minus popped while its
+non-empty flag is set. Until the first pop that leaves slots behind, the
+first slot is the head and the popped count is zero. An advanced flag per
+queue in flops records that pop and is cleared by the append that starts a
+list, so the head word is read only after it has been written for the list.
+A RAM holds no defined value before its first write, and copies of a word
+need not agree until then.
+
+The count is kept as this counter pair because a single count would have two
+writers, and the pair fits in the columns of the macros that hold the
+pointers, so it adds no macro. An empty bit vector alone would leave no count
+for ``head_short`` and for the reclaim of a detached list. The non-empty and
+advanced flags stay in flops because each has two writers and ``head_short``
+reads every non-empty flag at once, together with a below-target flag per
+queue. The target changes only while every list is empty, so an empty list
+takes its short flag from the target itself.
+
+Each word has one copy for pops and one for appends. The pop copies are read
+in the cycle before the wait stage with the queue that will be there. The
+queue's flags, and whether the writes of the next cycle are to that queue,
+are registered in the same cycle, so a pop selects only between flops and RAM
+outputs. The append copies are read in the handshake cycle, and the append
+stage writes the new tail word and the link after the old tail in the next
+cycle. A detach reads the append copies in its own cycle, in which no append
+is taken, and the slot allocator takes the detached list one cycle later. A
+RAM read misses the write of its own cycle, so the words written in the
+previous cycle are kept in flops and forwarded. A pop takes an append to its
+queue in the previous cycle from the append stage, the next pointer of a pop
+of the previous cycle from the link RAM output, and a link that the append
+stage writes in the cycle of its read from a flop. The short flags of a
+cycle's appends and pops are due two cycles later, when the append stage has
+the new count.
 
 **Registers.** An APB transfer completes without wait states, except a
 ``QUEUE_OCCUPANCY`` read. An accepted ``MODE`` or ``PAGE_LIMIT`` write holds
@@ -1075,11 +1123,12 @@ table lists what each unit keeps in RAM and how it becomes consistent.
    * - ``pbm_leader_lists``
      - next-leader links
      - The key valid bits and list pointers are in flops and are cleared.
-   * - ``pbm_head_egress``, ``pbm_head_slots``
-     - cells, slot links, free-slot rings
-     - The head lists and landed flags are in flops and are reset. The ring
-       pointers are cleared and slots come from the never-used counters
-       again.
+   * - ``pbm_head_egress``, ``pbm_head_slots``, ``pbm_head_lists``
+     - cells, slot links, free-slot rings, head and tail words per queue
+     - The non-empty flags are cleared, so the next append of a queue starts
+       a new list and rewrites its tail word. The landed flags are in flops
+       and are set. The ring pointers are cleared and slots come from the
+       never-used counters again.
    * - ``pbm_mem_port``
      - none per queue
      - Not cleared. Nothing is outstanding while the block is idle, and the

@@ -90,10 +90,13 @@ module pbm_head_egress
   slot_count_t free_slots;
 
   // Head lists
+  logic lookup_valid;
+  queue_t lookup_queue;
   queue_t pop_queue;
   logic pop_ready;
   slot_t pop_slot;
   logic pop_take;
+  logic detach_valid;
   slot_t detach_head;
   slot_t detach_tail;
   slot_count_t detach_count;
@@ -170,7 +173,7 @@ module pbm_head_egress
       .link_data_i      (link_data),
       .free_valid_i     (free_valid),
       .free_slot_i      (free_slot),
-      .detach_en_i      (flush_detach_i),
+      .detach_en_i      (detach_valid),
       .detach_head_i    (detach_head),
       .detach_tail_i    (detach_tail),
       .detach_count_i   (detach_count),
@@ -187,6 +190,8 @@ module pbm_head_egress
       .num_queues_i     (cfg_i.mode_cfg.num_queues),
       .head_target_i    (cfg_i.mode_cfg.head_target),
       .clear_i          (clear_i),
+      .lookup_valid_i   (lookup_valid),
+      .lookup_queue_i   (lookup_queue),
       .pop_queue_i      (pop_queue),
       .pop_ready_o      (pop_ready),
       .pop_slot_o       (pop_slot),
@@ -198,6 +203,7 @@ module pbm_head_egress
       .append_cells_i   (cell_fire ? block_cells_t'(1) : block_cells),
       .detach_en_i      (flush_detach_i),
       .detach_queue_i   (flush_i.queue),
+      .detach_valid_o   (detach_valid),
       .detach_head_o    (detach_head),
       .detach_tail_o    (detach_tail),
       .detach_count_o   (detach_count),
@@ -212,7 +218,8 @@ module pbm_head_egress
 
   // Bank the link RAM by slot parity
   // List appends and pops have priority, and the allocator uses the other
-  // bank in the same cycle.
+  // bank in the same cycle. The lists forward a link they read in the cycle
+  // they write it.
   for (genvar k = 0; k < 2; k++) begin : g_link_bank
     logic lists_write;
     logic lists_read;
@@ -245,9 +252,9 @@ module pbm_head_egress
 
     `PBM_ASSERT_NEVER(link_write_clash_a, lists_write && slots_link_write_en[k])
     `PBM_ASSERT_NEVER(link_read_clash_a, lists_read && slots_link_read_en[k])
-    `PBM_ASSERT_NEVER(
-        link_read_written_a,
-        link_read_en[k] && link_write_en[k] && (link_read_addr[k] == link_write_addr[k]))
+    `PBM_ASSERT_NEVER(link_read_written_a,
+                      link_read_en[k] && link_write_en[k] && (link_read_addr[k] == link_write_addr[k]) &&
+        !(lists_read && lists_write))
   end
 
   // Accept appends
@@ -317,6 +324,8 @@ module pbm_head_egress
       .exit_valid_i   (exit_valid_i),
       .exit_i         (exit_i),
       .advance_o      (advance_o),
+      .lookup_valid_o (lookup_valid),
+      .lookup_queue_o (lookup_queue),
       .pop_queue_o    (pop_queue),
       .pop_ready_i    (pop_ready),
       .pop_slot_i     (pop_slot),

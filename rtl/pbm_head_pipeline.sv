@@ -14,7 +14,9 @@ module pbm_head_pipeline
     input  exit_t exit_i,
     output logic  advance_o,
 
-    // Pop of the head list
+    // Pop of the head list, looked up a cycle ahead
+    output logic   lookup_valid_o,
+    output queue_t lookup_queue_o,
     output queue_t pop_queue_o,
     input  logic   pop_ready_i,
     input  slot_t  pop_slot_i,
@@ -151,6 +153,8 @@ module pbm_head_pipeline
   assign pop_take = pop_move && pop_real && pop_ready_i;
   assign wait_open = !wait_valid_q || pop_move;
 
+  assign lookup_valid_o = wait_valid_d;
+  assign lookup_queue_o = wait_d.queue;
   assign pop_queue_o = wait_q.queue;
   assign pop_en_o = pop_take;
 
