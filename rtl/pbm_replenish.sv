@@ -165,26 +165,43 @@ module pbm_replenish
   assign apply_deficit = deficit_q[decision_participant] -
       (apply_meets_grantless ? grantless_deficit : '0);
   assign apply_result = apply_deficit - block_deficit;
-  assign grantless_result = deficit_q[grantless_participant] - grantless_deficit;
+  assign grantless_result =
+      deficit_q[participant_t'(grantless_queue_i[SUBTREE_INDEX_BITS-1:0])] - grantless_deficit;
   assign event_leader = ecqf && !event_deficit[DEFICIT_BITS-1] &&
       ((event_deficit[BLOCK_CELL_BITS-1:0] & block_mask) == '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned index = 0; index < PARTICIPANTS; index++) begin
+  // Update each deficit on its own
+  // Every entry decodes its index, picks its source and masks it to zero on
+  // a clear or detach, so that the update costs about one select per bit.
+  // Written as an if-else chain, the front end builds two selects per bit.
+  // Only the queues of the subtree take grantless transfers.
+  for (genvar index = 0; index < PARTICIPANTS; index++) begin : g_deficit
+    logic zero_hit;
+    logic event_hit;
+    logic apply_hit;
+    logic grantless_hit;
+    deficit_t granted_result;
+    deficit_t next_deficit;
+
+    assign zero_hit = clear_i || (detach && (participant_t'(index) == participant_t'(flush_i.queue)));
+    assign event_hit = event_counted && (event_participant == participant_t'(index));
+    assign apply_hit = apply && (apply_participant == participant_t'(index));
+
+    if (index < SUBTREE_QUEUES) begin : g_grantless
+      assign grantless_hit  = grantless && (grantless_participant == participant_t'(index));
+      assign granted_result = apply_hit ? apply_result : grantless_result;
+    end else begin : g_granted
+      assign grantless_hit  = 1'b0;
+      assign granted_result = apply_result;
+    end
+
+    assign next_deficit = (event_hit ? event_result : granted_result) & {DEFICIT_BITS{!zero_hit}};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         deficit_q[index] <= '0;
-      end
-    end else begin
-      for (int unsigned index = 0; index < PARTICIPANTS; index++) begin
-        if (clear_i || (detach && (participant_t'(index) == participant_t'(flush_i.queue)))) begin
-          deficit_q[index] <= '0;
-        end else if (event_counted && (event_participant == participant_t'(index))) begin
-          deficit_q[index] <= event_result;
-        end else if (apply && (apply_participant == participant_t'(index))) begin
-          deficit_q[index] <= apply_result;
-        end else if (grantless && (grantless_participant == participant_t'(index))) begin
-          deficit_q[index] <= grantless_result;
-        end
+      end else if (zero_hit || event_hit || apply_hit || grantless_hit) begin
+        deficit_q[index] <= next_deficit;
       end
     end
   end
@@ -246,6 +263,9 @@ module pbm_replenish
   list_key_t key[PARTICIPANTS];
   logic lists_busy;
   logic drop_valid;
+  logic root_next_valid;
+  participant_t root_next_index;
+  list_key_t pop_key;
 
   assign drop_valid = detach && !clear_i;
 
@@ -258,8 +278,11 @@ module pbm_replenish
       .append_valid_i      (event_counted && event_leader),
       .append_participant_i(event_participant),
       .append_key_i        ({event_lap, request_i.slot}),
+      .lookup_valid_i      (root_next_valid && ecqf),
+      .lookup_participant_i(root_next_index),
       .pop_valid_i         (apply && ecqf),
       .pop_participant_i   (apply_participant),
+      .pop_key_i           (pop_key),
       .drop_valid_i        (drop_valid),
       .drop_participant_i  (participant_t'(flush_i.queue)),
       .key_valid_o         (key_valid),
@@ -402,6 +425,7 @@ module pbm_replenish
   logic root_valid;
   logic root_found;
   participant_t root_index;
+  tree_key_t root_key;
 
   pbm_tournament #(
       .LEAVES          (PARTICIPANTS),
@@ -409,22 +433,45 @@ module pbm_replenish
       .LEVELS_PER_STAGE(2),
       .TAP_LEVELS      (SUBTREE_LEVELS)
   ) u_tournament (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .launch_i     (launch),
-      .launch_full_i(ecqf),
-      .leaf_valid_i (leaf_valid),
-      .leaf_key_i   (leaf_key),
-      .leaf_ahead_i (ahead_q),
-      .busy_o       (tree_busy),
-      .tap_valid_o  (tap_valid),
-      .tap_found_o  (tap_found),
-      .tap_index_o  (tap_index),
-      .root_valid_o (root_valid),
-      .root_found_o (root_found),
-      .root_index_o (root_index)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .launch_i         (launch),
+      .launch_full_i    (ecqf),
+      .leaf_valid_i     (leaf_valid),
+      .leaf_key_i       (leaf_key),
+      .leaf_ahead_i     (ahead_q),
+      .busy_o           (tree_busy),
+      .tap_valid_o      (tap_valid),
+      .tap_found_o      (tap_found),
+      .tap_index_o      (tap_index),
+      .root_valid_o     (root_valid),
+      .root_found_o     (root_found),
+      .root_index_o     (root_index),
+      .root_key_o       (root_key),
+      .root_next_valid_o(root_next_valid),
+      .root_next_index_o(root_next_index)
   );
+
+  // Recover the winning leader from its key
+  // The winner's first leader cannot change between the launch and the pop,
+  // so the pop takes it from the root key with the lap of the launch instead
+  // of reading the key flops at the winner.
+  logic launch_lap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_lap_q <= 1'b0;
+    end else if (launch) begin
+      launch_lap_q <= lap_q;
+    end
+  end
+
+  assign pop_key = {root_key[DL_BITS] ^ launch_lap_q, ~root_key[DL_BITS-1:0]};
+
+  // The top key bit ranks deficits only
+  logic unused_root_key;
+  assign unused_root_key = ^root_key[KEY_BITS-1:DL_BITS+1];
 
   // Apply the decision
   // A queue whose flush started after the launch is dropped here, and the

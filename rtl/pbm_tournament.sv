@@ -32,7 +32,11 @@ module pbm_tournament #(
 
     output logic                  root_valid_o,
     output logic                  root_found_o,
-    output logic [INDEX_BITS-1:0] root_index_o
+    output logic [INDEX_BITS-1:0] root_index_o,
+    output logic [  KEY_BITS-1:0] root_key_o,
+
+    output logic                  root_next_valid_o,
+    output logic [INDEX_BITS-1:0] root_next_index_o
 );
 
   typedef logic [INDEX_BITS-1:0] index_t;
@@ -150,9 +154,11 @@ module pbm_tournament #(
   // Results
   candidate_t tap;
   candidate_t root;
+  candidate_t root_next;
 
   assign tap = g_level[TAP_DEPTH].g_node[0].result;
   assign root = g_level[LEVELS].g_node[0].result;
+  assign root_next = g_level[LEVELS].g_node[0].best;
 
   assign tap_valid_o = stage_valid_q[TAP_STAGES];
   assign tap_found_o = tap.rank.found;
@@ -160,10 +166,17 @@ module pbm_tournament #(
   assign root_valid_o = stage_valid_q[STAGES] && stage_full_q[STAGES];
   assign root_found_o = root.rank.found;
   assign root_index_o = root.index;
+  assign root_key_o = root.rank.key;
 
-  // Winning keys are not reported
+  // Give the root winner one cycle early
+  // The index that the root stage takes at the next edge lets a user start a
+  // RAM read for the winner before the result is valid.
+  assign root_next_valid_o = stage_enter[STAGES];
+  assign root_next_index_o = root_next.index;
+
+  // The tap key and the tie bits are not reported
   logic unused_keys;
-  assign unused_keys = ^{tap.rank.key, tap.rank.ahead, root.rank.key, root.rank.ahead};
+  assign unused_keys = ^{tap.rank.key, tap.rank.ahead, root.rank.ahead, root_next.rank};
 
   // Assertions
   if (((TAP_DEPTH % LEVELS_PER_STAGE) != 0) && (TAP_DEPTH != LEVELS)) begin : g_tap_check

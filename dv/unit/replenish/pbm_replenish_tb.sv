@@ -466,7 +466,11 @@ module pbm_replenish_tb
       offset_bins[i][j] = 0;
     end
 
+    // Assert reset on an edge, so that no flop keeps its random start value
+    // into the first clock edge, where the RAM wrappers check their addresses.
     set_mode(MODE);
+    rst_ni = 1'b1;
+    #1;
     rst_ni = 1'b0;
     clear = 1'b0;
     request_valid = 1'b0;
