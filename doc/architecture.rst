@@ -442,11 +442,17 @@ copies that are written together.
    * - Next-leader RAM, indexed by delay-line slot
      - replenish
      - 4,096 x 12
-     - 1 write (leader append), 1 read (leader pop)
-   * - Deficits, leader keys and tails (flops)
+     - 1 write (leader link), 1 read (leader pop)
+   * - Leader-list tails, two copies
      - replenish
-     - 513 x 14, 513 x 26
-     - 1 event and 1 grant update per cycle, all read by the tournament
+     - 2 x 513 x 12
+     - 1 write to both (leader append). 1 read per copy: leader link, pop
+       lookup.
+   * - Deficits and leader keys (flops)
+     - replenish
+     - 513 x 14, 513 x 13
+     - 1 event, 1 grant and 1 grantless update of the deficits, 1 append and
+       1 load of the keys per cycle, all read by the tournament
    * - Tournament stage registers (flops)
      - replenish
      - 175 x 26
@@ -626,6 +632,15 @@ leader pops, and ``grant`` is valid. The next leader is loaded one cycle
 after the pop. Low-latency mode takes its result after 3 stages, at the
 64-leaf level.
 
+The leader-list tails and links are RAMs, kept off the event path. A leader
+is written to its participant's tail one cycle after its event, and linked
+from the previous tail, which that write reads back, one cycle later. The
+pop's copy of the tails is read at the index that the last tournament stage
+takes, one cycle before the pop. Tails and links still in flight at the pop
+are taken from the pipeline registers. The pop takes its leader from the
+root key and the lap at the launch, because a winner's first leader cannot
+change while its decision is in the tree.
+
 **Memory port.** A write command takes the next of 32 write records, in a
 ring, and enters a 2-entry AW FIFO, and its beats a 2-entry W FIFO. The
 record's ring index is its AWID, and it is free again only after the record
@@ -735,7 +750,7 @@ participant, the requests counted minus the cells granted, in a flop. A
 request that finds this deficit at a non-negative multiple of b is a leader:
 it is the first request that the next grant of its queue must cover. The
 leaders of a participant form a list. The key flop holds the oldest leader's
-delay-line slot with a lap bit, the tail flop the newest slot, and the
+delay-line slot with a lap bit, the tail RAM the newest slot, and the
 next-leader RAM, indexed by slot, links each leader to the next. A grant
 pops the oldest leader and the next one is read from the RAM and loaded one
 cycle later. An append to an empty list, or to a list whose only leader is
