@@ -105,6 +105,15 @@ module pbm_leader_lists
     end
   end
 
+  // Keep tail accesses inside the table
+  // Before the first reset edge the stage flops and the tournament can hold
+  // any participant number, and the RAM checks every address it is given.
+  logic stage_in_table;
+  logic lookup_in_table;
+
+  assign stage_in_table  = stage_participant_q < participant_t'(PARTICIPANTS);
+  assign lookup_in_table = lookup_participant_i < participant_t'(PARTICIPANTS);
+
   // Tail RAM for appends
   // A linked append reads the tail in the cycle that it writes its own slot
   // there, and the RAM returns the old word, which is the leader to link
@@ -114,10 +123,10 @@ module pbm_leader_lists
       .WIDTH(DL_BITS)
   ) u_append_tails (
       .clk_i       (clk_i),
-      .write_en_i  (stage_valid_q),
+      .write_en_i  (stage_valid_q && stage_in_table),
       .write_addr_i(stage_participant_q),
       .write_data_i(stage_slot_q),
-      .read_en_i   (stage_valid_q && stage_linked_q),
+      .read_en_i   (stage_valid_q && stage_linked_q && stage_in_table),
       .read_addr_i (stage_participant_q),
       .read_data_o (append_tail)
   );
@@ -130,10 +139,10 @@ module pbm_leader_lists
       .WIDTH(DL_BITS)
   ) u_pop_tails (
       .clk_i       (clk_i),
-      .write_en_i  (stage_valid_q),
+      .write_en_i  (stage_valid_q && stage_in_table),
       .write_addr_i(stage_participant_q),
       .write_data_i(stage_slot_q),
-      .read_en_i   (lookup_valid_i),
+      .read_en_i   (lookup_valid_i && lookup_in_table),
       .read_addr_i (lookup_participant_i),
       .read_data_o (lookup_tail)
   );
