@@ -46,8 +46,8 @@ SCRIPTED_EVENTS = ("CELLS_ACCEPTED", "CELLS_DEPARTED", "DROP_INVALID", "DROP_FLU
 WATCHED = ("DROP_TAIL_OVERFLOW", "DROP_BUFFER_FULL", "HEAD_MISSES")
 
 STRAY_RESPONSES = 3
-# The run makes about 165 writes, and no write is taken after this one times out
-WRAP_DROPPED_WRITE = 120
+# The run makes about 100 writes, and no write is taken after this one times out
+WRAP_DROPPED_WRITE = 60
 EARLY_TRIES = 4
 BLOCK_QUEUES = {"write error": 20, "read error": 21, "read time-out": 22, "write time-out": 23}
 FLUSHED_QUEUE = 7
