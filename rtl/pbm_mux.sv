@@ -9,8 +9,11 @@ module pbm_mux #(
     localparam int unsigned INDEX_BITS = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
     localparam int unsigned SELECT_BITS = ONE_HOT ? ENTRIES : INDEX_BITS
 ) (
+    // Only the assertions use the clock and reset.
+    // verilator lint_off UNUSEDSIGNAL
     input logic clk_i,
     input logic rst_ni,
+    // verilator lint_on UNUSEDSIGNAL
 
     input  T                       entries_i[ENTRIES],
     input  logic [SELECT_BITS-1:0] select_i,

@@ -32,6 +32,8 @@ module pbm_ram_1r1w #(
 
   typedef logic [ROW_BITS-1:0] row_t;
   typedef logic [BANK_BITS-1:0] bank_t;
+  typedef logic [BANKS-1:0] bank_hot_t;
+  typedef logic [WIDTH-1:0] word_t;
   typedef logic [PADDED_WIDTH-1:0] padded_t;
 
   // Split addresses into bank and row
@@ -63,13 +65,17 @@ module pbm_ram_1r1w #(
 
   // Macro array
   padded_t bank_data[BANKS];
+  word_t bank_words[BANKS];
+  bank_hot_t bank_reads;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic bank_write;
     logic bank_read;
 
     assign bank_write = write_en_i && (write_bank == bank_t'(bank));
-    assign bank_read  = read_en_i && (read_bank == bank_t'(bank));
+    assign bank_read = read_en_i && (read_bank == bank_t'(bank));
+    assign bank_reads[bank] = bank_read;
+    assign bank_words[bank] = bank_data[bank][WIDTH-1:0];
 
     for (genvar column = 0; column < COLUMNS; column++) begin : g_column
       fakeregfile_128x64 u_macro (
@@ -86,28 +92,39 @@ module pbm_ram_1r1w #(
     end
   end
 
-  // Register the bank select
-  // These flops load from the inputs in every cycle and their value only
-  // matters after a read, so they need no reset.
-  logic  read_valid_q;
-  bank_t read_bank_q;
+  // Register the bank select one-hot
+  // These flops load in every cycle, with no bank after a cycle without a
+  // read, and their value only matters after a read, so they need no reset.
+  logic read_valid_q;
+  bank_hot_t read_bank_q;
 
   always_ff @(posedge clk_i) begin
     read_valid_q <= read_en_i;
-    if (read_en_i) begin
-      read_bank_q <= read_bank;
-    end
+    read_bank_q  <= bank_reads;
   end
 
   // Select the bank read
-  logic [WIDTH-1:0] selected_data;
+  // The mux's own select check is held off, because these flops have no
+  // reset and hold any value before the first edge. The select is checked
+  // after every read below instead.
+  word_t selected_data;
 
-  assign selected_data = bank_data[read_bank_q][WIDTH-1:0];
+  pbm_mux #(
+      .T      (word_t),
+      .ENTRIES(BANKS),
+      .ONE_HOT(1'b1)
+  ) u_bank_mux (
+      .clk_i    (clk_i),
+      .rst_ni   (1'b0),
+      .entries_i(bank_words),
+      .select_i (read_bank_q),
+      .entry_o  (selected_data)
+  );
 
   // Hold the last word
   // The macro output is undefined after a cycle without a read, so the last
   // word read is kept in flops and shown until the next read.
-  logic [WIDTH-1:0] hold_q;
+  word_t hold_q;
 
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
@@ -127,6 +144,7 @@ module pbm_ram_1r1w #(
   `PBM_ASSERT_KNOWN(read_en_known_a, read_en_i)
   `PBM_ASSERT(write_addr_range_a, write_en_i |-> {1'b0, write_addr_i} < (ADDR_BITS + 1)'(DEPTH))
   `PBM_ASSERT(read_addr_range_a, read_en_i |-> {1'b0, read_addr_i} < (ADDR_BITS + 1)'(DEPTH))
+  `PBM_ASSERT(read_bank_one_hot_a, read_en_i |=> $onehot(read_bank_q))
 `endif
 
 endmodule
