@@ -98,6 +98,23 @@ module pbm_mem_port
     end
   end
 
+  // Register the block geometry
+  // The geometry only changes in a mode change, while the port is idle and
+  // the block takes no cell or request for five cycles. A copy one cycle late
+  // is therefore safe, and it keeps cfg_i off the paths to the ready outputs.
+  block_cells_t block_cells_q;
+  logic [2:0] block_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_cells_q <= DEFAULT_MODE_TABLE[MODE_LOOKAHEAD_512].block_cells;
+      block_shift_q <= DEFAULT_MODE_TABLE[MODE_LOOKAHEAD_512].block_shift;
+    end else begin
+      block_cells_q <= cfg_i.mode_cfg.block_cells;
+      block_shift_q <= cfg_i.mode_cfg.block_shift;
+    end
+  end
+
   // Time base
   // Both trackers stamp their deadlines from one count, which steps only
   // while a read or write is outstanding, so an idle port holds it.
@@ -121,8 +138,8 @@ module pbm_mem_port
   pbm_write_tracker u_write_tracker (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .block_cells_i     (cfg_i.mode_cfg.block_cells),
-      .block_shift_i     (cfg_i.mode_cfg.block_shift),
+      .block_cells_i     (block_cells_q),
+      .block_shift_i     (block_shift_q),
       .dram_base_i       (cfg_i.dram_base),
       .quarantine_i      (quarantine_q),
       .m_axi_awvalid_o   (m_axi_awvalid_o),
@@ -166,8 +183,8 @@ module pbm_mem_port
   pbm_read_tracker u_read_tracker (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .block_cells_i   (cfg_i.mode_cfg.block_cells),
-      .block_shift_i   (cfg_i.mode_cfg.block_shift),
+      .block_cells_i   (block_cells_q),
+      .block_shift_i   (block_shift_q),
       .dram_base_i     (cfg_i.dram_base),
       .quarantine_i    (quarantine_q),
       .m_axi_arvalid_o (m_axi_arvalid_o),
