@@ -47,12 +47,45 @@ module pbm_occupancy_counter
   logic                          read_en;
   queue_count_t                  read_ram;
 
+  // Look up the known flags
+  logic                          known_entries  [MAX_QUEUES];
+  logic                          update_known;
+  logic                          read_known;
+
+  always_comb begin
+    for (int queue = 0; queue < MAX_QUEUES; queue++) begin
+      known_entries[queue] = known_q[queue];
+    end
+  end
+
+  pbm_mux #(
+      .T      (logic),
+      .ENTRIES(MAX_QUEUES)
+  ) u_update_known (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(known_entries),
+      .select_i (update_queue_q),
+      .entry_o  (update_known)
+  );
+
+  pbm_mux #(
+      .T      (logic),
+      .ENTRIES(MAX_QUEUES)
+  ) u_read_known (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(known_entries),
+      .select_i (read_queue_q),
+      .entry_o  (read_known)
+  );
+
   // Add one
   // The RAM read issued in the cycle of the previous write returned the old
   // count, so a back-to-back update of one queue takes it from the flops.
   always_comb begin
     update_base = '0;
-    if (known_q[update_queue_q]) begin
+    if (update_known) begin
       update_base = (last_valid_q && (last_queue_q == update_queue_q)) ? last_count_q : update_ram;
     end
   end
@@ -82,7 +115,7 @@ module pbm_occupancy_counter
 
   always_comb begin
     read_count_o = '0;
-    if (known_q[read_queue_q]) begin
+    if (read_known) begin
       read_count_o = (last_valid_q && (last_queue_q == read_queue_q)) ? last_count_q : read_ram;
     end
   end

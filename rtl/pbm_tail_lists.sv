@@ -341,6 +341,61 @@ module pbm_tail_lists
       .read_data_o (link_reclaim_data)
   );
 
+  // Look up the list flags
+  typedef struct packed {
+    logic nonempty;
+    logic from_first;
+  } list_flags_t;
+
+  logic from_first_entries[MAX_QUEUES];
+  logic nonempty_entries[MAX_QUEUES];
+  list_flags_t flags_entries[MAX_QUEUES];
+  logic read_from_first;
+  logic lookup_nonempty;
+  list_flags_t detach_flags;
+
+  always_comb begin
+    for (int queue = 0; queue < MAX_QUEUES; queue++) begin
+      from_first_entries[queue] = from_first_q[queue];
+      nonempty_entries[queue] = nonempty_q[queue];
+      flags_entries[queue].nonempty = nonempty_q[queue];
+      flags_entries[queue].from_first = from_first_q[queue];
+    end
+  end
+
+  pbm_mux #(
+      .T      (logic),
+      .ENTRIES(MAX_QUEUES)
+  ) u_read_from_first (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(from_first_entries),
+      .select_i (read_i.queue),
+      .entry_o  (read_from_first)
+  );
+
+  pbm_mux #(
+      .T      (list_flags_t),
+      .ENTRIES(MAX_QUEUES)
+  ) u_detach_flags (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(flags_entries),
+      .select_i (detach_queue_i),
+      .entry_o  (detach_flags)
+  );
+
+  pbm_mux #(
+      .T      (logic),
+      .ENTRIES(MAX_QUEUES)
+  ) u_lookup_nonempty (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(nonempty_entries),
+      .select_i (lookup_queue_i),
+      .entry_o  (lookup_nonempty)
+  );
+
   // Control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -366,7 +421,7 @@ module pbm_tail_lists
       read_q.valid        <= read_valid_i;
       if (read_valid_i) begin
         read_q.pop        <= pop_request;
-        read_q.from_first <= from_first_q[read_i.queue];
+        read_q.from_first <= read_from_first;
         read_q.queue      <= read_i.queue;
         read_q.slot       <= read_i.slot;
         read_q.free       <= read_i.free_slot;
@@ -380,8 +435,8 @@ module pbm_tail_lists
         data_q.free  <= read_q.free;
       end
 
-      detach_pending_q <= detach_valid_i && nonempty_q[detach_queue_i] && !clear_i;
-      detach_first_q   <= from_first_q[detach_queue_i];
+      detach_pending_q <= detach_valid_i && detach_flags.nonempty && !clear_i;
+      detach_first_q   <= detach_flags.from_first;
 
       // Reclaim one slot per cycle
       if (walk_active_q) begin
@@ -410,7 +465,7 @@ module pbm_tail_lists
       append_last_empty_q <= append_empty;
     end
     if (lookup_valid_i) begin
-      lookup_nonempty_q <= nonempty_q[lookup_queue_i];
+      lookup_nonempty_q <= lookup_nonempty;
     end
     if (head_write) begin
       head_last_queue_q <= data_q.queue;
