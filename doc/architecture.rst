@@ -59,7 +59,8 @@ build replaces ``pbm_ram_1r1w`` with a version tiled from
        ``pbm_tail_reader``, ``pbm_write_buffer``, ``pbm_append_buffer``
      - Per-queue tail counts and credit, the writeback and transfer picks,
        the grant decisions, the page requests, the DRAM write records, the
-       tail reads, and the ordered stream of head appends.
+       tail reads, the copies of blocks being written, and the ordered
+       stream of head appends.
        ``pbm_tail_writer_checker`` is a simulation-only order and ownership
        checker.
    * - ``pbm_page_alloc``
@@ -115,23 +116,23 @@ a cell passes through the steps below.
    until the tail holds more cells than both ``HIGH_WATERMARK`` and
    Q(b-1), since its next grant would otherwise claim the block and read it
    from the tail a second time. The writeback find-first picks one ready
-   queue per cycle. A pick takes a write record and b cells of write-buffer
-   room, and asks ``pbm_page_alloc`` to append a block to the queue's page chain.
-   The tail reader then pops the b cells from the tail list without freeing
-   them, into the write buffer, and ``pbm_mem_port`` writes them as one AXI
-   burst with the write record's index as its AWID. Once the write
-   responses of this block and every earlier block are in, the record
-   retires, the queue's count of acknowledged blocks goes up by one, and
-   the b retained tail slots are freed.
+   queue per cycle. A pick takes a write record and b entries of the copy
+   buffer, and asks ``pbm_page_alloc`` to append a block to the queue's page
+   chain. The tail reader then pops the b cells into the copy buffer and
+   frees their tail slots. Once the whole block is there, ``pbm_mem_port``
+   writes it as one AXI burst with the write record's index as its AWID.
+   Once the write responses of this block and every earlier block are in,
+   the record retires, the queue's count of acknowledged blocks goes up by
+   one, and the block's copy-buffer entries are freed.
 #. **Grant.** Every b advance cycles the replenisher picks the queue with the
    oldest uncovered request and sends a ``grant``. The tail writer turns it
    into the first of three actions that applies. A queue with an
    acknowledged block consumes its oldest block, with a page ``CONSUME``
    request and a ``BLOCK`` entry in the append ring. A queue with a block
    that is written but not yet acknowledged claims the oldest such block.
-   Its retained copies are read again, freed and sent as cells, and its
-   write response frees nothing. A queue with nothing in DRAM gets b cells
-   of credit.
+   Its cells are sent from the copy buffer once all b are there, and its
+   copy is freed after the later of its write response and its last cell.
+   A queue with nothing in DRAM gets b cells of credit.
 #. **Transfer.** A queue with credit and unwritten cells is transfer-ready.
    The transfer find-first picks it, and the tail reader pops up to the
    credited number of cells, frees their tail slots, and places them in the
@@ -182,9 +183,10 @@ a message is valid.
      - tail writer to ingress
      - valid
      - Read one tail cell. Mode ``POP`` takes the oldest cell of the queue's
-       tail list. Mode ``SLOT`` reads the given slot (a retained copy).
-       With ``free_slot`` the slot returns to the tail free list after the
-       read. The tail writer pops only cells whose commit it has seen.
+       tail list. Mode ``SLOT`` reads the given slot. With ``free_slot`` the
+       slot returns to the tail free list after the read. The tail writer
+       sends only ``POP`` with ``free_slot``, and pops only cells whose
+       commit it has seen.
    * - ``tail_data``
      - ingress to tail writer
      - valid
@@ -193,9 +195,9 @@ a message is valid.
    * - ``tail_free``
      - tail writer to ingress
      - valid
-     - Return one slot to the tail free list (a retained copy released by
-       its write response). At most one of ``tail_free`` and a
-       ``tail_read`` with ``free_slot`` is valid in one cycle.
+     - Return one slot to the tail free list. At most one of ``tail_free``
+       and a ``tail_read`` with ``free_slot`` is valid in one cycle. The
+       tail writer holds it low, because every pop frees its own slot.
    * - ``grant``
      - replenish to tail writer
      - valid
@@ -238,7 +240,7 @@ a message is valid.
        ``CONSUME``: take the queue's oldest block, which is then read from
        DRAM by exactly one ``read_cmd``, in request order. ``CLAIM``: take the
        queue's oldest block without a DRAM read, for a block whose cells are
-       sent from their retained tail copies. ``POISON``: mark a page poisoned
+       sent from the tail writer's copy. ``POISON``: mark a page poisoned
        from the given block on.
    * - ``page_rsp``
      - page_alloc to tail writer
@@ -260,9 +262,8 @@ a message is valid.
        transfers: the write's own BRESP, or ``timeout`` with SLVERR when its
        B missed the deadline. After the first time-out no new
        ``write_cmd`` is taken until reset, and every one already taken still
-       gets its own response. Beats already in the write buffer for blocks
-       whose commands were never issued are then dropped, and their cells
-       are sent from the retained tail copies.
+       gets its own response. Blocks whose commands were never issued stay
+       in the copy buffer, and a claim sends their cells from there.
    * - ``append``
      - tail writer to head_egress
      - valid, ready
@@ -394,18 +395,14 @@ copies that are written together.
      - ingress
      - 4 x 512 x 25
      - 1 write, 1 read per RAM (count update, ``QUEUE_OCCUPANCY`` read)
-   * - Write buffer
+   * - Block copy buffer
      - tail_writer
-     - 32 x 1,040
-     - 1 write (tail data), 1 read (W beat)
+     - 128 x 1,040
+     - 1 write (tail data), 1 read (W beat or claimed cell)
    * - Append ring data
      - tail_writer
      - 64 x 1,040
      - 1 write (tail data), 1 read (append output)
-   * - Retained slot numbers, one row of 16 per write record
-     - tail_writer
-     - 512 x 12
-     - 1 write (write job data), 1 read (claim or release)
    * - Acknowledged block counts
      - tail_writer
      - 512 x 23
@@ -415,9 +412,9 @@ copies that are written together.
      - tail_writer
      - 512 x 36
      - 1 commit, 1 pick, 1 transfer and 1 decision update per cycle
-   * - Write records, append ring entries, tail read jobs (flops)
+   * - Write records, append ring entries, transfer and write jobs (flops)
      - tail_writer
-     - 32 x 41, 64 x 36, 64 x 29
+     - 32 x 40, 64 x 43, 32 x 29, 8 x 21
      - queues in allocation order
    * - Page link RAM (next, poison, first bad block)
      - page_alloc
@@ -543,7 +540,7 @@ ready and comes round again.
      - Stages
    * - Writeback pick
      - ready bits, group stage, select stage, counter read. A pick that goes
-       ahead takes a write record and b cells of write-buffer room, lowers
+       ahead takes a write record and b entries of the copy buffer, lowers
        the unwritten count by b and queues an ``APPEND`` page request. At
        most four picked blocks wait for their first pop. In the lookahead
        modes, while a transfer or claim read is outstanding or a transfer is
@@ -560,27 +557,36 @@ ready and comes round again.
        and reads the acknowledged block count and searches the write table
        for a claimable record. Decide consumes a block, claims a record,
        gives credit or retires a record. An operation that finds the
-       decision FIFO, the ring or the job queue full is replayed.
+       decision FIFO or the ring full is replayed.
    * - Page requests
      - one output register shared by the 4-entry decision FIFO and the
        4-entry ``APPEND`` FIFO, decisions first unless appends lost the last
        contest. An 8-entry tag FIFO pairs each response with its request.
    * - Tail reads
-     - 64 jobs in order: write jobs pop b cells and keep them, claim jobs
-       read retained copies by slot, transfer jobs pop cells. One read per
-       cycle: issue, slot RAM read, tail read register, two cycles in
-       ingress. Data goes to the write buffer or to the append ring. Releases
-       of retained slots take cycles without a freeing read, and take one
-       after waiting three unless transfers wait below ``HIGH_WATERMARK``.
+     - 32 transfer jobs and 8 write jobs, each queue in order, served in the
+       order the jobs were queued. Every read pops a cell and frees its slot.
+       One read per cycle: issue, tail read register, two cycles in ingress.
+       A write pop goes to the record's block in the copy buffer, a
+       transfer pop to its append ring entry.
    * - Write records
      - 32 records in flops, in order. Write commands leave in order and skip
-       records whose page append failed. Responses are applied in order. The head
-       record retires through the decision pipeline and then releases its b
-       retained slots, one per cycle.
+       records whose page append failed. Responses are applied in order. The
+       head record retires through the decision pipeline and is freed with
+       its block in the copy buffer, or after its claim has sent its last
+       cell.
+   * - Copy buffer
+     - 128 entries, reserved b at a time at the pick and freed in the same
+       order. A record's block sits at its own base, so its pops, W beats and
+       claimed cells address it directly. A block's W beats start once the
+       block is complete and its command was taken. A claimed cell's read
+       goes ahead of a W beat, and neither reads while the other still holds
+       its word in the RAM output.
    * - Head appends
      - 64-entry ring in allocation order. An entry leaves once filled, by
        tail data for a ``CELL`` or by the ``CONSUME`` response for a
-       ``BLOCK``, through an output register.
+       ``BLOCK``, through an output register. The b entries of a claim leave
+       once the claimed block is complete in the copy buffer, and read their
+       cells from it.
 
 **Page allocator.** A request is taken every other cycle. In the cycle after
 acceptance the chain is looked up (from the chain RAM or from the write of
@@ -1002,6 +1008,66 @@ for a token and the cells that back-to-back requests take faster than 32
 tokens can replace them. The README derives the target from these terms,
 and the head bound from the target.
 
+**Copy buffer.** A block holds its b entries in the copy buffer from its
+pick until its record is freed. At one write pop per cycle the hold is as
+follows, counted from the pick.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18
+
+   * - Step
+     - Cycles
+   * - ``APPEND`` request, page lookup and response
+     - 4
+   * - Pops of the block, one per cycle
+     - b
+   * - Tail read register and ingress read
+     - 3
+   * - Beat fetch and W FIFO
+     - 3
+   * - Burst
+     - b
+   * - BVALID after the last W beat, by the memory controller contract
+     - 64
+   * - B registered, response applied, retirement through the decision
+       pipeline, record freed
+     - 5
+   * - Total
+     - 2b + 79
+
+Blocks are reserved whole, so at a write rate of r cells per cycle the
+buffer holds at most r(2b + 79) + b cells. At the 0.977 cells per cycle of
+line rate this is 124 cells in mode 1 (b = 16), 101 in mode 0 and 89 in
+mode 2, within the 128 entries. A pick that finds fewer than b free entries
+waits and comes round again, and the tail reader meanwhile serves every job
+it already holds, so a full copy buffer slows writeback but never stalls the
+tail read port. It fills only while writes are held back, by write-acceptance
+stalls or by claimed cells, which take the read port ahead of W beats. Both
+take from the 2.3% by which the W channel outruns the arrivals, and the
+stalls are counted in the tail bound.
+
+**Tail bound.** Every tail read pops its cell and frees its slot, so the
+tail holds only cells that no read has taken yet. Writeback keeps no copy in
+the tail SRAM, and the bound has these terms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cells
+   * - Partial blocks, the larger of Q(b-1) and ``HIGH_WATERMARK``
+     - 3,584, 3,840, 3,072 in modes 0, 1, 2
+   * - A full block waiting for the writer, plus cells arriving in the
+       intake and pick pipelines (6 cycles)
+     - b + 6
+   * - Cells covered by credit and waiting for their transfer
+     - b
+   * - Write-acceptance stalls, at most 16 cycles in any 1,024-cycle window
+     - 16
+
+The sums are 3,622 cells in mode 0, 3,894 in mode 1 and 3,102 in mode 2.
+
 Flush and mode change
 ---------------------
 
@@ -1012,9 +1078,8 @@ refuses its requests, the tail writer masks its ready bits and discards its
 grants, and the replenisher leaves it out of the tournament. Second, the sequencer waits
 until every unit reports that nothing is in flight for the queue. Third, a
 one-cycle ``flush_detach`` pulse clears the queue's counts in every unit and
-moves its tail and head lists onto reclaim chains. After a write time-out it also
-releases the retained tail copies of the queue's blocks whose writes were
-never issued. Fourth, the page allocator
+moves its tail and head lists onto reclaim chains. After a write time-out it
+also drops the queue's blocks whose writes were never issued. Fourth, the page allocator
 splices the queue's page chain onto the free list with one link write and
 refills its prefetch. The quiet report covers the queue's reads, so none of
 the chain's pages is still being read. Pages the queue released earlier
@@ -1058,7 +1123,7 @@ table lists what each unit keeps in RAM and how it becomes consistent.
      - The acknowledged flags in the queue state are cleared, and a count is
        read as zero while its flag is clear.
    * - ``pbm_tail_reader``, ``pbm_write_buffer``, ``pbm_append_buffer``
-     - retained slot numbers, cells on their way to DRAM or the head
+     - block copies, cells on their way to DRAM or the head
      - The job and FIFO pointers are cleared. None holds an entry while the
        block is idle.
    * - ``pbm_page_alloc``

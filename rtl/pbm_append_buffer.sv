@@ -9,7 +9,8 @@ module pbm_append_buffer
     parameter int unsigned RESERVE = 16,
     localparam int unsigned INDEX_BITS = $clog2(ENTRIES),
     localparam type index_t = logic [INDEX_BITS-1:0],
-    localparam type count_t = logic [INDEX_BITS:0]
+    localparam type count_t = logic [INDEX_BITS:0],
+    localparam type record_t = logic [WRITE_INDEX_BITS-1:0]
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +21,8 @@ module pbm_append_buffer
     input  queue_t       alloc_queue_i,
     input  count_t       alloc_cells_i,
     input  logic         alloc_grantless_i,
+    input  logic         alloc_copy_i,
+    input  record_t      alloc_record_i,
     output index_t       alloc_base_o,
     output count_t       free_o,
     output count_t       spare_o,
@@ -35,13 +38,28 @@ module pbm_append_buffer
     input page_block_t block_block_i,
     input logic        block_poison_i,
 
+    input  logic       [WRITE_RECORDS-1:0] record_filled_i,
+    output logic                           copy_valid_o,
+    output record_t                        copy_record_o,
+    output beat_t                          copy_beat_o,
+    input  logic                           copy_ready_i,
+    output logic                           copy_hold_o,
+    input  tag_t                           copy_tag_i,
+    input  cell_data_t                     copy_data_i,
+
     output logic         append_valid_o,
     input  logic         append_ready_i,
     output head_append_t append_o,
     output index_t       append_index_o,
+    output logic         append_copy_o,
+    output record_t      append_record_o,
+    output beat_t        append_beat_o,
 
     output logic   grantless_done_valid_o,
     output queue_t grantless_done_queue_o,
+
+    output logic    claim_done_valid_o,
+    output record_t claim_done_index_o,
 
     input  queue_t match_queue_i,
     output logic   match_o,
@@ -55,6 +73,10 @@ module pbm_append_buffer
   logic [ENTRIES-1:0] filled_q;
   logic [ENTRIES-1:0] block_kind_q;
   logic [ENTRIES-1:0] grantless_q;
+  logic [ENTRIES-1:0] last_q;
+  logic [ENTRIES-1:0] copy_q;
+  record_t record_q[ENTRIES];
+  beat_t beat_q[ENTRIES];
   queue_t queue_q[ENTRIES];
   page_t page_q[ENTRIES];
   page_block_t block_q[ENTRIES];
@@ -76,11 +98,18 @@ module pbm_append_buffer
   index_t out_index_q;
   logic out_block_q;
   logic out_grantless_q;
+  logic out_last_q;
+  logic out_copy_q;
+  record_t out_record_q;
+  beat_t out_beat_q;
   queue_t out_queue_q;
   page_t out_page_q;
   page_block_t out_block_index_q;
   logic out_poison_q;
   logic fire;
+  logic out_free;
+  logic head_copy;
+  logic copy_filled;
   logic load;
   logic [WORD_BITS-1:0] read_word;
 
@@ -102,9 +131,19 @@ module pbm_append_buffer
 
   // Move the head entry to the output once it is filled
   // An entry stays in use until its append is taken, so its index is not
-  // handed out again while it sits in the output register.
+  // handed out again while it sits in the output register. A claimed cell
+  // is read from the copy buffer once its whole block is there, and the
+  // copy buffer keeps the word in its RAM output until the append is taken.
   assign fire = out_valid_q && append_ready_i;
-  assign load = (!out_valid_q || fire) && used_q[head_q] && filled_q[head_q];
+  assign out_free = !out_valid_q || fire;
+  assign head_copy = copy_q[head_q];
+  assign copy_filled = record_filled_i[record_q[head_q]];
+  assign copy_valid_o = out_free && used_q[head_q] && head_copy && copy_filled;
+  assign copy_record_o = record_q[head_q];
+  assign copy_beat_o = beat_q[head_q];
+  assign copy_hold_o = out_valid_q && out_copy_q && !fire;
+  assign load = out_free && used_q[head_q]
+      && (head_copy ? copy_filled && copy_ready_i : filled_q[head_q]);
 
   pbm_ram_1r1w #(
       .DEPTH(ENTRIES),
@@ -114,7 +153,7 @@ module pbm_append_buffer
       .write_en_i  (cell_valid_i),
       .write_addr_i(cell_index_i),
       .write_data_i({cell_tag_i, cell_data_i}),
-      .read_en_i   (load && !block_kind_q[head_q]),
+      .read_en_i   (load && !block_kind_q[head_q] && !head_copy),
       .read_addr_i (head_q),
       .read_data_o (read_word)
   );
@@ -150,7 +189,11 @@ module pbm_append_buffer
       if (alloc_valid_i && in_range[i]) begin
         block_kind_q[i] <= alloc_kind_i == APPEND_BLOCK;
         queue_q[i] <= alloc_queue_i;
-        grantless_q[i] <= alloc_grantless_i && index_t'(i) == alloc_last;
+        grantless_q[i] <= alloc_grantless_i;
+        last_q[i] <= index_t'(i) == alloc_last;
+        copy_q[i] <= alloc_copy_i;
+        record_q[i] <= alloc_record_i;
+        beat_q[i] <= beat_t'(offset[i]);
       end
     end
     if (block_valid_i) begin
@@ -171,6 +214,10 @@ module pbm_append_buffer
       out_index_q       <= '0;
       out_block_q       <= 1'b0;
       out_grantless_q   <= 1'b0;
+      out_last_q        <= 1'b0;
+      out_copy_q        <= 1'b0;
+      out_record_q      <= '0;
+      out_beat_q        <= '0;
       out_queue_q       <= '0;
       out_page_q        <= '0;
       out_block_index_q <= '0;
@@ -195,6 +242,10 @@ module pbm_append_buffer
         out_index_q       <= head_q;
         out_block_q       <= block_kind_q[head_q];
         out_grantless_q   <= grantless_q[head_q];
+        out_last_q        <= last_q[head_q];
+        out_copy_q        <= head_copy;
+        out_record_q      <= record_q[head_q];
+        out_beat_q        <= beat_q[head_q];
         out_queue_q       <= queue_q[head_q];
         out_page_q        <= page_q[head_q];
         out_block_index_q <= block_q[head_q];
@@ -214,12 +265,17 @@ module pbm_append_buffer
           page: out_block_q ? out_page_q : '0,
           block: out_block_q ? out_block_index_q : '0,
           poison: out_block_q && out_poison_q,
-          tag: out_block_q ? '0 : read_word[CELL_BITS+:TAG_BITS],
-          data: out_block_q ? '0 : read_word[0+:CELL_BITS]
+          tag: out_block_q ? '0 : (out_copy_q ? copy_tag_i : read_word[CELL_BITS+:TAG_BITS]),
+          data: out_block_q ? '0 : (out_copy_q ? copy_data_i : read_word[0+:CELL_BITS])
       };
   assign append_index_o = out_index_q;
-  assign grantless_done_valid_o = fire && out_grantless_q;
+  assign append_copy_o = out_copy_q;
+  assign append_record_o = out_record_q;
+  assign append_beat_o = out_beat_q;
+  assign grantless_done_valid_o = fire && out_grantless_q && out_last_q;
   assign grantless_done_queue_o = out_queue_q;
+  assign claim_done_valid_o = fire && out_copy_q && out_last_q;
+  assign claim_done_index_o = out_record_q;
 
   // Flush match
   always_comb begin
@@ -239,12 +295,14 @@ module pbm_append_buffer
   logic block_fill_bad;
 
   assign cell_fill_bad = cell_valid_i && (!used_q[cell_index_i] || filled_q[cell_index_i]
-      || block_kind_q[cell_index_i]);
+      || block_kind_q[cell_index_i] || copy_q[cell_index_i]);
   assign block_fill_bad = block_valid_i && (!used_q[block_index_i] || filled_q[block_index_i]
       || !block_kind_q[block_index_i]);
 
   `PBM_ASSERT_NEVER(alloc_overflow_a, alloc_valid_i && alloc_cells_i > free_o)
   `PBM_ASSERT_NEVER(alloc_empty_a, alloc_valid_i && alloc_cells_i == '0)
+  `PBM_ASSERT_NEVER(copy_block_a, alloc_valid_i && alloc_copy_i && alloc_kind_i == APPEND_BLOCK)
+  `PBM_ASSERT_NEVER(copy_grantless_a, alloc_valid_i && alloc_copy_i && alloc_grantless_i)
   `PBM_ASSERT_NEVER(cell_fill_a, cell_fill_bad)
   `PBM_ASSERT_NEVER(block_fill_a, block_fill_bad)
   `PBM_ASSERT_NEVER(fill_collision_a,

@@ -42,7 +42,6 @@ module pbm_tail_decision
 
     input logic        decision_room_i,
     input logic        decision_room_two_i,
-    input logic        cell_job_ready_i,
     input ring_count_t ring_free_i,
 
     output logic        decide_valid_o,
@@ -245,7 +244,7 @@ module pbm_tail_decision
   assign take_claim = is_grant && !discard && !queue_acked_i && queue_unacked_i;
   assign take_credit = is_grant && !discard && !queue_acked_i && !queue_unacked_i;
   assign block_ok = decision_room_i && ring_free_i != '0;
-  assign claim_ok = decide_found_q && claim_check_ok_i && decision_room_i && cell_job_ready_i
+  assign claim_ok = decide_found_q && claim_check_ok_i && decision_room_i
       && ring_free_i >= ring_count_t'(block_cells_i);
   assign done_block = take_block && block_ok;
   assign done_claim = take_claim && claim_ok;

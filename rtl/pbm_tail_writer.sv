@@ -65,11 +65,11 @@ module pbm_tail_writer
 
   // Sizes
   localparam int unsigned GRANT_ENTRIES = 8;
-  localparam int unsigned WRITE_BUFFER_CELLS = 32;
+  localparam int unsigned COPY_CELLS = 128;
   localparam int unsigned RING_ENTRIES = 64;
   localparam int unsigned RING_RESERVE = MAX_BLOCK_CELLS;
-  localparam int unsigned JOB_ENTRIES = 64;
-  localparam int unsigned CELL_JOB_LIMIT = 32;
+  localparam int unsigned TRANSFER_ENTRIES = 32;
+  localparam int unsigned WRITE_ENTRIES = 8;
   localparam int unsigned DECISION_ENTRIES = 4;
   localparam int unsigned APPEND_ENTRIES = 4;
   localparam int unsigned TAG_ENTRIES = 8;
@@ -147,7 +147,8 @@ module pbm_tail_writer
   logic table_alloc_ready;
   record_t table_alloc_index;
   logic [WRITE_RECORDS-1:0] filled;
-  logic [WRITE_RECORDS-1:0] issued;
+  record_t write_cmd_record;
+  logic record_free;
   logic claim_found;
   record_t claim_found_index;
   logic claim_check_ok;
@@ -160,26 +161,16 @@ module pbm_tail_writer
   page_t retire_page;
   page_block_t retire_block;
   logic retire_error;
-  logic release_valid;
-  record_t release_index;
-  logic release_done;
   logic claim_done_valid;
   record_t claim_done_index;
   logic table_match;
   logic table_empty;
 
   // Tail reads
-  logic cell_job_ready;
-  logic cell_job_valid;
-  logic cell_job_claim;
-  queue_t cell_job_queue;
-  record_t cell_job_record;
-  ring_count_t cell_job_cells;
+  logic transfer_job_ready;
   logic fill_valid;
   record_t fill_index;
   logic write_data_valid;
-  logic write_data_buffer;
-  logic write_data_shared;
   record_t write_data_record;
   beat_t write_data_beat;
   tag_t write_data_tag;
@@ -192,9 +183,16 @@ module pbm_tail_writer
   logic reader_match;
   logic reader_idle;
 
-  // Write buffer
+  // Copy buffer
+  logic copy_alloc_ready;
   logic write_buffer_empty;
-  logic beat_fire;
+  logic copy_valid;
+  record_t copy_record;
+  beat_t copy_beat;
+  logic copy_ready;
+  logic copy_hold;
+  tag_t copy_tag;
+  cell_data_t copy_data;
 
   // Append buffer
   logic ring_alloc_valid;
@@ -204,6 +202,9 @@ module pbm_tail_writer
   ring_index_t ring_base;
   ring_count_t ring_free;
   ring_index_t append_index;
+  logic append_copy;
+  record_t append_record;
+  beat_t append_beat;
   logic grantless_done_valid;
   queue_t grantless_done_queue;
   logic append_match;
@@ -230,10 +231,11 @@ module pbm_tail_writer
   logic unused_cfg;
 
   // Configuration
-  // The remaining fields serve other units, and a commit's slot is found
-  // again by its pop.
+  // The remaining fields serve other units, a commit's slot is found again
+  // by its pop, and no tail copy is kept for the picks' release wait to hold.
   assign unused_cfg = ^{
           commit_i.slot,
+          release_wait,
           cfg_i.mode,
           cfg_i.mode_cfg.num_queues,
           cfg_i.mode_cfg.page_blocks,
@@ -372,14 +374,14 @@ module pbm_tail_writer
       .decide_queue_i            (decide_queue),
       .credit_valid_i            (take_credit),
       .grant_deciding_i          (grant_deciding),
-      .table_ready_i             (table_alloc_ready),
+      .table_ready_i             (table_alloc_ready && copy_alloc_ready),
       .request_ready_i           (append_request_ready),
       .writes_stopped_i          (writes_stopped),
       .write_start_i             (write_start),
       .append_fail_i             (append_fail),
-      .cell_job_ready_i          (cell_job_ready),
-      .cell_job_valid_i          (cell_job_valid),
-      .cell_job_cells_i          (cell_job_cells),
+      .cell_job_ready_i          (transfer_job_ready),
+      .cell_job_valid_i          (transfer_go),
+      .cell_job_cells_i          (transfer_count),
       .cell_data_valid_i         (cell_data_valid),
       .ring_available_i          (ring_available),
       .pick_go_o                 (pick_go),
@@ -423,7 +425,6 @@ module pbm_tail_writer
       .transfer_queue_i   (transfer_queue),
       .decision_room_i    (decision_room),
       .decision_room_two_i(decision_room_two),
-      .cell_job_ready_i   (cell_job_ready),
       .ring_free_i        (ring_free),
       .decide_valid_o     (decide_valid),
       .decide_queue_o     (decide_queue),
@@ -462,7 +463,6 @@ module pbm_tail_writer
       .fill_valid_i         (fill_valid),
       .fill_index_i         (fill_index),
       .filled_o             (filled),
-      .issued_o             (issued),
       .claim_query_queue_i  (claim_query_queue),
       .claim_found_o        (claim_found),
       .claim_found_index_o  (claim_found_index),
@@ -478,6 +478,7 @@ module pbm_tail_writer
       .write_cmd_valid_o    (write_cmd_valid_o),
       .write_cmd_ready_i    (write_cmd_ready_i),
       .write_cmd_o          (write_cmd_o),
+      .write_cmd_record_o   (write_cmd_record),
       .write_rsp_valid_i    (write_rsp_valid_i),
       .write_rsp_i          (write_rsp_i),
       .writes_stopped_o     (writes_stopped),
@@ -491,9 +492,7 @@ module pbm_tail_writer
       .retire_result_valid_i(done_retire || abort_retire),
       .retire_result_index_i(decide_record),
       .retire_result_acked_i(done_retire),
-      .release_valid_o      (release_valid),
-      .release_index_o      (release_index),
-      .release_done_i       (release_done),
+      .free_valid_o         (record_free),
       .detach_valid_i       (flush_detach_i),
       .detach_queue_i       (flush_i.queue),
       .match_queue_i        (flush_i.queue),
@@ -502,17 +501,10 @@ module pbm_tail_writer
   );
 
   // Tail reads
-  assign cell_job_valid  = done_claim || transfer_go;
-  assign cell_job_claim  = done_claim;
-  assign cell_job_queue  = done_claim ? decide_queue : transfer_queue;
-  assign cell_job_record = decide_candidate;
-  assign cell_job_cells  = done_claim ? ring_count_t'(block_cells) : transfer_count;
-
   pbm_tail_reader #(
-      .RING_ENTRIES  (RING_ENTRIES),
-      .JOB_ENTRIES   (JOB_ENTRIES),
-      .CELL_JOB_LIMIT(CELL_JOB_LIMIT),
-      .WRITE_CELLS   (WRITE_BUFFER_CELLS)
+      .RING_ENTRIES    (RING_ENTRIES),
+      .TRANSFER_ENTRIES(TRANSFER_ENTRIES),
+      .WRITE_ENTRIES   (WRITE_ENTRIES)
   ) u_reader (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -521,35 +513,19 @@ module pbm_tail_writer
       .write_job_valid_i  (append_ok),
       .write_job_record_i (rsp_record),
       .write_job_queue_i  (rsp_queue),
-      .cell_job_valid_i   (cell_job_valid),
-      .cell_job_ready_o   (cell_job_ready),
-      .cell_job_claim_i   (cell_job_claim),
-      .cell_job_queue_i   (cell_job_queue),
-      .cell_job_record_i  (cell_job_record),
-      .cell_job_base_i    (ring_base),
-      .cell_job_cells_i   (cell_job_cells),
-      .filled_i           (filled),
-      .issued_i           (issued),
-      .writes_stopped_i   (writes_stopped),
-      .write_sent_i       (beat_fire),
-      .release_valid_i    (release_valid),
-      .release_index_i    (release_index),
-      .release_wait_i     (release_wait),
-      .release_done_o     (release_done),
+      .transfer_valid_i   (transfer_go),
+      .transfer_ready_o   (transfer_job_ready),
+      .transfer_queue_i   (transfer_queue),
+      .transfer_base_i    (ring_base),
+      .transfer_cells_i   (transfer_count),
       .write_start_o      (write_start),
-      .claim_done_valid_o (claim_done_valid),
-      .claim_done_index_o (claim_done_index),
       .tail_read_valid_o  (tail_read_valid_o),
       .tail_read_o        (tail_read_o),
       .tail_data_valid_i  (tail_data_valid_i),
       .tail_data_i        (tail_data_i),
-      .tail_free_valid_o  (tail_free_valid_o),
-      .tail_free_slot_o   (tail_free_slot_o),
       .fill_valid_o       (fill_valid),
       .fill_index_o       (fill_index),
       .write_data_valid_o (write_data_valid),
-      .write_data_buffer_o(write_data_buffer),
-      .write_data_shared_o(write_data_shared),
       .write_data_record_o(write_data_record),
       .write_data_beat_o  (write_data_beat),
       .write_data_tag_o   (write_data_tag),
@@ -564,32 +540,49 @@ module pbm_tail_writer
       .idle_o             (reader_idle)
   );
 
-  // Write beats
-  assign beat_fire = write_beat_valid_o && write_beat_ready_i;
+  // Every tail slot is freed by its pop
+  assign tail_free_valid_o = 1'b0;
+  assign tail_free_slot_o  = '0;
 
+  // Block copies and write beats
   pbm_write_buffer #(
-      .CELLS(WRITE_BUFFER_CELLS)
+      .CELLS(COPY_CELLS)
   ) u_write_buffer (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (clear_i),
       .block_cells_i     (block_cells),
-      .push_valid_i      (write_data_buffer),
+      .alloc_valid_i     (pick_go),
+      .alloc_record_i    (table_alloc_index),
+      .alloc_ready_o     (copy_alloc_ready),
+      .free_valid_i      (record_free),
+      .push_valid_i      (write_data_valid),
+      .push_record_i     (write_data_record),
+      .push_beat_i       (write_data_beat),
       .push_tag_i        (write_data_tag),
       .push_data_i       (write_data),
+      .filled_i          (filled),
       .command_valid_i   (write_cmd_valid_o && write_cmd_ready_i),
-      .stopped_i         (writes_stopped),
+      .command_record_i  (write_cmd_record),
       .write_beat_valid_o(write_beat_valid_o),
       .write_beat_ready_i(write_beat_ready_i),
       .write_beat_o      (write_beat_o),
+      .copy_valid_i      (copy_valid),
+      .copy_record_i     (copy_record),
+      .copy_beat_i       (copy_beat),
+      .copy_ready_o      (copy_ready),
+      .copy_hold_i       (copy_hold),
+      .copy_tag_o        (copy_tag),
+      .copy_data_o       (copy_data),
       .empty_o           (write_buffer_empty)
   );
 
   // Head appends
   assign ring_alloc_valid = done_block || done_claim || transfer_go;
-  assign ring_alloc_kind  = done_block ? APPEND_BLOCK : APPEND_CELL;
+  assign ring_alloc_kind = done_block ? APPEND_BLOCK : APPEND_CELL;
   assign ring_alloc_queue = (done_block || done_claim) ? decide_queue : transfer_queue;
-  assign ring_alloc_cells = done_block ? ring_count_t'(1) : cell_job_cells;
+  assign ring_alloc_cells = done_block ? ring_count_t'(1)
+      : (done_claim ? ring_count_t'(block_cells) : transfer_count);
 
   pbm_append_buffer #(
       .ENTRIES(RING_ENTRIES),
@@ -603,6 +596,8 @@ module pbm_tail_writer
       .alloc_queue_i         (ring_alloc_queue),
       .alloc_cells_i         (ring_alloc_cells),
       .alloc_grantless_i     (transfer_go && !transfer_credit),
+      .alloc_copy_i          (done_claim),
+      .alloc_record_i        (decide_candidate),
       .alloc_base_o          (ring_base),
       .free_o                (ring_free),
       .spare_o               (ring_available),
@@ -615,12 +610,25 @@ module pbm_tail_writer
       .block_page_i          (page_rsp_i.page),
       .block_block_i         (page_rsp_i.block),
       .block_poison_i        (page_rsp_i.poison),
+      .record_filled_i       (filled),
+      .copy_valid_o          (copy_valid),
+      .copy_record_o         (copy_record),
+      .copy_beat_o           (copy_beat),
+      .copy_ready_i          (copy_ready),
+      .copy_hold_o           (copy_hold),
+      .copy_tag_i            (copy_tag),
+      .copy_data_i           (copy_data),
       .append_valid_o        (append_valid_o),
       .append_ready_i        (append_ready_i),
       .append_o              (append_o),
       .append_index_o        (append_index),
+      .append_copy_o         (append_copy),
+      .append_record_o       (append_record),
+      .append_beat_o         (append_beat),
       .grantless_done_valid_o(grantless_done_valid),
       .grantless_done_queue_o(grantless_done_queue),
+      .claim_done_valid_o    (claim_done_valid),
+      .claim_done_index_o    (claim_done_index),
       .match_queue_i         (flush_i.queue),
       .match_o               (append_match),
       .empty_o               (append_empty)
@@ -692,45 +700,44 @@ module pbm_tail_writer
   `PBM_ASSERT_KNOWN(write_cmd_valid_known_a, write_cmd_valid_o)
 
 `ifndef SYNTHESIS
-  // Cell order and slot ownership
+  // Cell order
   pbm_tail_writer_checker #(
       .RING_ENTRIES(RING_ENTRIES)
   ) u_checker (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (clear_i),
-      .block_cells_i    (block_cells),
-      .commit_valid_i   (commit_valid_i),
-      .commit_queue_i   (commit_i.queue),
-      .tail_read_valid_i(tail_read_valid_o),
-      .tail_read_i      (tail_read_o),
-      .data_slot_i      (tail_data_i.slot),
-      .data_queue_i     (tail_data_i.queue),
-      .tail_free_valid_i(tail_free_valid_o),
-      .tail_free_slot_i (tail_free_slot_o),
-      .write_valid_i    (write_data_valid),
-      .write_shared_i   (write_data_shared),
-      .write_record_i   (write_data_record),
-      .write_beat_i     (write_data_beat),
-      .cell_valid_i     (cell_data_valid),
-      .cell_index_i     (cell_data_index),
-      .cell_queue_i     (cell_data_queue),
-      .append_ok_i      (append_ok),
-      .append_record_i  (rsp_record),
-      .append_page_i    (page_rsp_i.page),
-      .append_block_i   (page_rsp_i.block),
-      .block_valid_i    (rsp_block),
-      .block_index_i    (rsp_index),
-      .beat_valid_i     (write_beat_valid_o),
-      .beat_ready_i     (write_beat_ready_i),
-      .beat_last_i      (write_beat_o.last),
-      .append_valid_i   (append_valid_o),
-      .append_ready_i   (append_ready_i),
-      .append_kind_i    (append_o.kind),
-      .append_queue_i   (append_o.queue),
-      .append_index_i   (append_index),
-      .detach_valid_i   (flush_detach_i),
-      .detach_queue_i   (flush_i.queue)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear_i),
+      .block_cells_i       (block_cells),
+      .commit_valid_i      (commit_valid_i),
+      .commit_queue_i      (commit_i.queue),
+      .tail_read_valid_i   (tail_read_valid_o),
+      .tail_read_i         (tail_read_o),
+      .data_queue_i        (tail_data_i.queue),
+      .write_valid_i       (write_data_valid),
+      .write_record_i      (write_data_record),
+      .write_beat_i        (write_data_beat),
+      .cell_valid_i        (cell_data_valid),
+      .cell_index_i        (cell_data_index),
+      .cell_queue_i        (cell_data_queue),
+      .append_ok_i         (append_ok),
+      .append_record_i     (rsp_record),
+      .append_page_i       (page_rsp_i.page),
+      .append_block_i      (page_rsp_i.block),
+      .block_valid_i       (rsp_block),
+      .block_index_i       (rsp_index),
+      .beat_valid_i        (write_beat_valid_o),
+      .beat_ready_i        (write_beat_ready_i),
+      .beat_last_i         (write_beat_o.last),
+      .append_valid_i      (append_valid_o),
+      .append_ready_i      (append_ready_i),
+      .append_kind_i       (append_o.kind),
+      .append_queue_i      (append_o.queue),
+      .append_index_i      (append_index),
+      .append_copy_i       (append_copy),
+      .append_copy_record_i(append_record),
+      .append_copy_beat_i  (append_beat),
+      .detach_valid_i      (flush_detach_i),
+      .detach_queue_i      (flush_i.queue)
   );
 `endif
 

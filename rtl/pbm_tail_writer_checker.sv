@@ -1,4 +1,4 @@
-// Cell order and slot ownership checks for the tail writer
+// Cell order checks for the tail writer
 
 `include "pbm_assert.svh"
 
@@ -20,13 +20,9 @@ module pbm_tail_writer_checker
 
     input logic           tail_read_valid_i,
     input tail_read_req_t tail_read_i,
-    input slot_t          data_slot_i,
     input queue_t         data_queue_i,
-    input logic           tail_free_valid_i,
-    input slot_t          tail_free_slot_i,
 
     input logic    write_valid_i,
-    input logic    write_shared_i,
     input record_t write_record_i,
     input beat_t   write_beat_i,
 
@@ -51,6 +47,9 @@ module pbm_tail_writer_checker
     input append_kind_e append_kind_i,
     input queue_t       append_queue_i,
     input ring_index_t  append_index_i,
+    input logic         append_copy_i,
+    input record_t      append_copy_record_i,
+    input beat_t        append_copy_beat_i,
 
     input logic   detach_valid_i,
     input queue_t detach_queue_i
@@ -61,12 +60,10 @@ module pbm_tail_writer_checker
 
   // Every committed cell of a queue has a sequence number. A pop takes the
   // oldest listed cell, so its number is the count of earlier pops. A
-  // retained copy keeps its number until it is freed.
+  // claimed cell keeps the number its write pop gave it.
   int unsigned committed_q[MAX_QUEUES];
   int unsigned popped_q[MAX_QUEUES];
   int unsigned appended_q[MAX_QUEUES];
-  int unsigned retained_sequence_q[CELL_SLOTS];
-  logic [CELL_SLOTS-1:0] retained_q;
   int unsigned record_first_q[WRITE_RECORDS];
   block_key_t record_key_q[WRITE_RECORDS];
   int unsigned block_first_q[block_key_t];
@@ -77,19 +74,17 @@ module pbm_tail_writer_checker
 
   int unsigned issue_sequence;
   logic pop;
-  logic slot_read;
   logic append_fire;
   logic beat_fire;
   block_key_t append_key;
   int unsigned block_cells;
 
   assign pop = tail_read_valid_i && tail_read_i.mode == TAIL_READ_POP;
-  assign slot_read = tail_read_valid_i && tail_read_i.mode == TAIL_READ_SLOT;
   assign append_fire = append_valid_i && append_ready_i;
   assign beat_fire = beat_valid_i && beat_ready_i;
   assign append_key = {append_page_i, append_block_i};
   assign block_cells = int'(block_cells_i);
-  assign issue_sequence = pop ? popped_q[tail_read_i.queue] : retained_sequence_q[tail_read_i.slot];
+  assign issue_sequence = popped_q[tail_read_i.queue];
   assign return_sequence = flight_sequence_q[TAIL_READ_LATENCY-1];
 
   // Shadow state
@@ -100,8 +95,7 @@ module pbm_tail_writer_checker
         popped_q[q]    <= 0;
         appended_q[q]  <= 0;
       end
-      retained_q <= '0;
-      beats_q    <= 0;
+      beats_q <= 0;
       for (int unsigned i = 0; i < TAIL_READ_LATENCY; i++) begin
         flight_sequence_q[i] <= 0;
       end
@@ -116,20 +110,8 @@ module pbm_tail_writer_checker
       if (pop) begin
         popped_q[tail_read_i.queue] <= popped_q[tail_read_i.queue] + 1;
       end
-      if (slot_read) begin
-        retained_q[tail_read_i.slot] <= 1'b0;
-      end
-      if (tail_free_valid_i) begin
-        retained_q[tail_free_slot_i] <= 1'b0;
-      end
-      if (write_valid_i && !write_shared_i) begin
-        retained_q[data_slot_i] <= 1'b1;
-        retained_sequence_q[data_slot_i] <= return_sequence;
-      end
-      if (write_valid_i) begin
-        if (write_beat_i == '0) begin
-          record_first_q[write_record_i] <= return_sequence;
-        end
+      if (write_valid_i && write_beat_i == '0) begin
+        record_first_q[write_record_i] <= return_sequence;
       end
       if (cell_valid_i) begin
         ring_sequence_q[cell_index_i] <= return_sequence;
@@ -168,41 +150,34 @@ module pbm_tail_writer_checker
 
   // Checks
   logic pop_unlisted;
-  logic slot_unretained;
-  logic slot_kept;
-  logic free_unretained;
-  logic retained_twice;
+  logic read_not_popped;
   logic beat_out_of_order;
+  int unsigned append_sequence;
   logic block_unknown;
   logic append_out_of_order;
   logic beat_count_wrong;
   logic cell_queue_wrong;
 
   assign pop_unlisted = pop && committed_q[tail_read_i.queue] <= popped_q[tail_read_i.queue];
-  assign slot_unretained = slot_read && !retained_q[tail_read_i.slot];
-  assign slot_kept = slot_read && !tail_read_i.free_slot;
-  assign free_unretained = tail_free_valid_i && !retained_q[tail_free_slot_i];
-  assign retained_twice = write_valid_i && retained_q[data_slot_i];
+  assign read_not_popped = tail_read_valid_i
+      && (!pop || !tail_read_i.free_slot || tail_read_i.slot != '0);
   assign beat_out_of_order = write_valid_i && write_beat_i != '0
       && return_sequence != record_first_q[write_record_i] + int'(write_beat_i);
   assign block_unknown = block_valid_i && block_first_q.exists(append_key) == 0;
-  assign append_out_of_order = append_fire
-      && ring_sequence_q[append_index_i] != appended_q[append_queue_i];
+  assign append_sequence = append_copy_i
+      ? record_first_q[append_copy_record_i] + int'(append_copy_beat_i)
+      : ring_sequence_q[append_index_i];
+  assign append_out_of_order = append_fire && append_sequence != appended_q[append_queue_i];
   assign beat_count_wrong = beat_fire && (beat_last_i != (beats_q == block_cells - 1));
   assign cell_queue_wrong = cell_valid_i && data_queue_i != cell_queue_i;
 
   `PBM_ASSERT_NEVER(pop_unlisted_a, pop_unlisted)
-  `PBM_ASSERT_NEVER(slot_unretained_a, slot_unretained)
-  `PBM_ASSERT_NEVER(slot_kept_a, slot_kept)
-  `PBM_ASSERT_NEVER(free_unretained_a, free_unretained)
-  `PBM_ASSERT_NEVER(retained_twice_a, retained_twice)
+  `PBM_ASSERT_NEVER(read_not_popped_a, read_not_popped)
   `PBM_ASSERT_NEVER(beat_order_a, beat_out_of_order)
   `PBM_ASSERT_NEVER(block_unknown_a, block_unknown)
   `PBM_ASSERT_NEVER(append_order_a, append_out_of_order)
   `PBM_ASSERT_NEVER(beat_count_a, beat_count_wrong)
   `PBM_ASSERT_NEVER(cell_queue_a, cell_queue_wrong)
-  `PBM_ASSERT_NEVER(read_and_free_a,
-                    tail_free_valid_i && tail_read_valid_i && tail_read_i.free_slot)
 `endif
 
 endmodule

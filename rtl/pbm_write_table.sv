@@ -25,7 +25,6 @@ module pbm_write_table
     input  logic                        fill_valid_i,
     input  record_t                     fill_index_i,
     output logic    [WRITE_RECORDS-1:0] filled_o,
-    output logic    [WRITE_RECORDS-1:0] issued_o,
 
     input  queue_t  claim_query_queue_i,
     output logic    claim_found_o,
@@ -43,6 +42,7 @@ module pbm_write_table
     output logic       write_cmd_valid_o,
     input  logic       write_cmd_ready_i,
     output write_cmd_t write_cmd_o,
+    output record_t    write_cmd_record_o,
     input  logic       write_rsp_valid_i,
     input  write_rsp_t write_rsp_i,
     output logic       writes_stopped_o,
@@ -58,9 +58,7 @@ module pbm_write_table
     input  record_t     retire_result_index_i,
     input  logic        retire_result_acked_i,
 
-    output logic    release_valid_o,
-    output record_t release_index_o,
-    input  logic    release_done_i,
+    output logic free_valid_o,
 
     input logic   detach_valid_i,
     input queue_t detach_queue_i,
@@ -89,7 +87,6 @@ module pbm_write_table
   logic [WRITE_RECORDS-1:0] retired_q;
   logic [WRITE_RECORDS-1:0] decided_q;
   logic [WRITE_RECORDS-1:0] dropped_q;
-  logic [WRITE_RECORDS-1:0] drop_waiting_q;
   queue_t queue_q[WRITE_RECORDS];
   page_t page_q[WRITE_RECORDS];
   page_block_t block_q[WRITE_RECORDS];
@@ -112,13 +109,6 @@ module pbm_write_table
   logic retire_pass;
   logic retire_skip;
   logic issued_valid;
-  logic head_release;
-  logic drop_pending;
-  record_t drop_index;
-  logic release_held_q;
-  logic release_drop_q;
-  record_t release_index_q;
-  logic release_drop;
   logic [WRITE_RECORDS-1:0] stranded;
   logic [WRITE_RECORDS-1:0] unfilled;
   logic [WRITE_RECORDS-1:0] dead;
@@ -234,47 +224,15 @@ module pbm_write_table
   assign retire_error_o = error_q[retire_q];
 
   // Free the head record
-  // A decided record that was acknowledged first releases its retained
-  // copies, and one taken by a claim waits until the claim has read them.
+  // A record taken by a claim waits until the claim has sent its copies.
+  // Its block in the copy buffer is freed with it.
   always_comb begin
     free_head = 1'b0;
     if (live_q[head_q] && decided_q[head_q]) begin
-      if (failed_q[head_q]) begin
+      if (failed_q[head_q] || acked_q[head_q]) begin
         free_head = 1'b1;
-      end else if (acked_q[head_q]) begin
-        free_head = release_done_i && !release_drop;
       end else begin
         free_head = claim_done_q[head_q];
-      end
-    end
-  end
-
-  // Release retained copies
-  // The head record releases its copies once acknowledged. After writes
-  // stop, a flushed queue's records that were never issued can never
-  // retire, so their copies are released out of order, in cycles with no
-  // head release. A release in progress keeps its record until its last
-  // copy is freed.
-  assign head_release = live_q[head_q] && decided_q[head_q] && acked_q[head_q];
-  assign drop_pending = drop_waiting_q != '0;
-  assign drop_index = lowest_record(drop_waiting_q);
-  assign release_drop = release_held_q ? release_drop_q : !head_release;
-  assign release_valid_o = release_held_q || head_release || drop_pending;
-  assign release_index_o = release_held_q ? release_index_q : (head_release ? head_q : drop_index);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_held_q  <= 1'b0;
-      release_drop_q  <= 1'b0;
-      release_index_q <= '0;
-    end else if (clear_i) begin
-      release_held_q <= 1'b0;
-      release_drop_q <= 1'b0;
-    end else begin
-      release_held_q <= release_valid_o && !release_done_i;
-      if (!release_held_q) begin
-        release_drop_q  <= release_drop;
-        release_index_q <= release_index_o;
       end
     end
   end
@@ -315,24 +273,22 @@ module pbm_write_table
   // Record flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q         <= '0;
-      appended_q     <= '0;
-      failed_q       <= '0;
-      passed_q       <= '0;
-      filled_q       <= '0;
-      responded_q    <= '0;
-      error_q        <= '0;
-      claimed_q      <= '0;
-      claim_done_q   <= '0;
-      acked_q        <= '0;
-      retired_q      <= '0;
-      decided_q      <= '0;
-      dropped_q      <= '0;
-      drop_waiting_q <= '0;
+      live_q       <= '0;
+      appended_q   <= '0;
+      failed_q     <= '0;
+      passed_q     <= '0;
+      filled_q     <= '0;
+      responded_q  <= '0;
+      error_q      <= '0;
+      claimed_q    <= '0;
+      claim_done_q <= '0;
+      acked_q      <= '0;
+      retired_q    <= '0;
+      decided_q    <= '0;
+      dropped_q    <= '0;
     end else if (clear_i) begin
-      live_q         <= '0;
-      dropped_q      <= '0;
-      drop_waiting_q <= '0;
+      live_q    <= '0;
+      dropped_q <= '0;
     end else begin
       if (alloc) begin
         live_q[tail_q]       <= 1'b1;
@@ -383,11 +339,7 @@ module pbm_write_table
         live_q[head_q] <= 1'b0;
       end
       if (detach_valid_i) begin
-        dropped_q      <= dropped_q | stranded;
-        drop_waiting_q <= drop_waiting_q | stranded;
-      end
-      if (release_done_i && release_drop) begin
-        drop_waiting_q[release_index_o] <= 1'b0;
+        dropped_q <= dropped_q | stranded;
       end
     end
   end
@@ -405,9 +357,8 @@ module pbm_write_table
 
   // Flush match
   // After writes stop, a block whose command was never issued will never
-  // finish, so it does not hold a flush back. Unless a claim took it, its
-  // copies are released when the flush detaches the queue. The record
-  // itself stays until reset.
+  // finish, so it does not hold a flush back. Unless a claim took it, the
+  // flush detach drops it. The record and its copy stay until reset.
   always_comb begin
     for (int unsigned i = 0; i < WRITE_RECORDS; i++) begin
       queue_match[i] = live_q[i] && queue_q[i] == match_queue_i
@@ -419,14 +370,14 @@ module pbm_write_table
     end
   end
 
-  // A record that can never finish and holds no copies counts as gone
-  assign dead = {WRITE_RECORDS{stopped_q}} & ~passed_q
-      & (failed_q | claim_done_q | (dropped_q & ~drop_waiting_q));
+  // A record that can never finish counts as gone
+  assign dead = {WRITE_RECORDS{stopped_q}} & ~passed_q & (failed_q | claim_done_q | dropped_q);
 
   assign match_o = |queue_match;
   assign empty_o = (live_q & ~dead) == '0;
   assign filled_o = filled_q;
-  assign issued_o = passed_q;
+  assign free_valid_o = free_head;
+  assign write_cmd_record_o = issue_q;
   assign writes_stopped_o = stopped_q;
 
   // Assertions
@@ -462,17 +413,13 @@ module pbm_write_table
   `PBM_ASSERT_NEVER(issued_overflow_a, issue_fire && !issued_ready)
   `PBM_ASSERT(issued_range_a, issued_count <= count_q)
   `PBM_ASSERT_NEVER(response_unissued_a, write_rsp_valid_i && !issued_valid)
-  `PBM_ASSERT_NEVER(release_claimed_a, release_valid_o && claimed_q[head_q])
   `PBM_ASSERT_NEVER(
       retire_claimed_a,
       retire_result_valid_i && retire_result_acked_i && claimed_q[retire_result_index_i])
   `PBM_ASSERT_NEVER(free_unfinished_a,
                     free_head && !failed_q[head_q] && claimed_q[head_q] && !claim_done_q[head_q])
-  `PBM_ASSERT_NEVER(release_head_drop_a,
-                    release_done_i && release_drop && release_index_o == head_q && head_release)
   `PBM_ASSERT_NEVER(drop_unfilled_a, detach_valid_i && unfilled != '0)
   `PBM_ASSERT_NEVER(claim_dropped_a, claim_valid_i && dropped_q[claim_index_i])
-  `PBM_ASSERT_NEVER(drop_unheld_a, (drop_waiting_q & ~dropped_q) != '0)
   `PBM_ASSERT_NEVER(issue_stalled_ack_a, write_cmd_valid_o && passed_q[issue_q])
   `PBM_ASSERT(write_cmd_stable_a,
               write_cmd_valid_o && !write_cmd_ready_i |=> stopped_q || (write_cmd_valid_o && $stable
