@@ -1008,77 +1008,32 @@ The checker reads the event count when the replenisher launches a decision
 and gives it to the grant that the decision makes. This is exact because
 only one decision is in the tournament at a time, which the checker asserts
 (``decision_unmatched_a``). A queue's cells are matched to its grants in
-order, b cells to a grant. A cell that is committed after its grant is
-counted from its commit, because its request cannot come earlier.
+order, b cells to a grant. Block cells, and cells present at their grant,
+are held to L. A cell committed after its grant cannot be requested before
+its commit, so it is held instead to the exit of its own request: it must
+be visible no later than one cycle after that exit. The checker finds the
+request from ``deq_valid_i``, ``deq_ready_o`` and ``deq_queue_i`` of
+``pbm_top``, and matches a queue's requests to its cells in order.
 
-The checker keeps the largest figure in ``worst_q`` and the number of cells
-over L in ``over_q``, and the testbench logs both at the end of every run.
-At the end of the simulation the checker also prints the worst transferred
-cell, the worst block cell and the worst cell committed after its grant,
-each with the advance cycles from its decision to its grant, commit,
-reservation, read command and visibility, the simulation time of each of
-these steps, and the longest of each step over the run. It
+The assertion ``latency_cover_a`` fails the run at the first cell over its
+rule and prints that cell's advance cycles from its decision to its grant,
+commit, reservation, read command and visibility, with the simulation time
+of each step. A passing run prints one summary line with the largest
+figure, the cells over L (none) and the least spare to an exit. The checker
 stops measuring at a read time-out, a contract violation, or a late
 response more than 257 cycles after reset, because the memory has then
-broken its contract. The assertion ``latency_cover_a`` (no cell over L) is
-compiled only with ``PBM_CHECK_LATENCY_COVER`` defined, because runs that
-the specification allows exceed L (see the README, Known issues).
+broken its contract.
 
-The table gives the figures of the use case 1 runs of ``make test`` in
-advance cycles. In every run a grant follows its decision by at most 6
-advance cycles. The README gives the largest figure of every other run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 12 12 30
-
-   * - Test
-     - Block cells
-     - Transferred cells
-     - Committed after the grant
-     - Longest steps
-   * - ``top_uc1_mode0_uniform``
-     - 129
-     - 64
-     - 57
-     - grant to reservation 51, read command to landing 113
-   * - ``top_uc1_mode0_hot_spot``
-     - 138
-     - 63
-     - 55
-     - grant to reservation 51, read command to landing 122
-   * - ``top_uc1_mode0_fill_drain``
-     - 137
-     - 137
-     - 142
-     - grant to transfer 131, grant to reservation 69, read command to
-       landing 90
-   * - ``top_uc1_mode1_uniform``
-     - 146
-     - 108
-     - 93
-     - grant to transfer 102, grant to reservation 87, read command to
-       landing 128
-   * - ``top_uc1_mode1_hot_spot``
-     - 167
-     - 108
-     - 98
-     - grant to transfer 102, grant to reservation 92, read command to
-       landing 122
-   * - ``top_uc1_mode1_fill_drain``
-     - 166
-     - 125
-     - 138
-     - grant to transfer 119, grant to reservation 96, read command to
-       landing 127
-
-In every run the read command follows its reservation by one advance cycle,
-and the read command to landing step holds up to the memory's 128 cycles.
-The grant to reservation step is the one to compare with the 55 cycles that
-the path table allows for routing, page lookup and the head-append wait. It
-takes up to 96 in use case 1, and the block cells still fit in L because the
-other waits were shorter than their budgets. The runs that exceed L lose the
-time in the step from a credit grant to the head append of its cells.
+The README gives the largest figure of the use case 1 runs and lists the
+runs that fail the assertion. In an earlier measurement of the use case 1
+runs, with the checker printing each step, the read command followed its
+reservation by one advance cycle, the read command to landing step held up
+to the memory's 128 cycles, and the grant to reservation step, which the
+path table budgets at 55 cycles for routing, page lookup and the
+head-append wait, took up to 96, while the block cells still fitted in L
+because the other waits were shorter than their budgets. The runs that
+exceed L lose the time in the step from a credit grant to the head append
+of its cells.
 
 **Low-latency path.** In mode 2 the path from a grant to TVALID is longer
 than the request-to-cell delay of 136 cycles (D = 132 plus the 4-cycle egress

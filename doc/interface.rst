@@ -271,8 +271,8 @@ until that response arrives, so two writes to one address are never
 outstanding together.
 
 Responses are applied in the order of the writes. A block counts as written,
-and its retained tail copies are freed, once its own response and the
-responses of every earlier write have arrived. Within the contract every
+and its on-chip copy is freed, once its own response and the responses of
+every earlier write have arrived. Within the contract every
 earlier response is due before the write's own, so this adds no wait beyond
 the write's own deadline.
 
@@ -286,7 +286,7 @@ claimed (see Errors and faults). It is counted by ``WRITE_TIMEOUTS`` and
 new write is taken, so no AWID is used again until reset.
 Every write already taken is still sent on AW and W, and is matched to its
 own response or times out at its own deadline. The cells of a block that is
-never sent leave from the tail SRAM with status ok.
+never sent leave from its on-chip copy with status ok.
 
 Errors and faults
 -----------------

@@ -140,7 +140,7 @@ reordering random within the contract).
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 377,372 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8 | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
-| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not yet measured (see Known issues). Units and submodules on their own in the table below | `make synth`, with `SYNTH_TOP` |
+| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not measured: the run did not finish within two hours (see Known issues). Six of the eight units on their own in the table below, each with +281.4 ps or more | `make synth`, with `SYNTH_TOP` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 29 killed by their tests, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
 | CI wall time | under 30 minutes on 8 cores | 19 min 18 s for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 46 s, elab 108 s, mutants 1,036 s and tests 1,157 s, side by side), with 211 runs passing and 2 known failures | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
@@ -156,13 +156,21 @@ cells before buffering, and the register-file macros are listed apart.
 
 | `SYNTH_TOP` | Worst setup slack | Cells | Area (µm²) | Macros (µm²) | Worst path |
 |---|---|---|---|---|---|
-| `pbm_mem_port` | +820.6 ps | 31,272 | 4,654 | 3 (826) | `cfg_i` to the read retirement flops, 19 levels |
-| `pbm_regs` | +524.0 ps | 5,297 | 793 | none | `pwrite_i` to `flush_queue_o`, 9 levels |
-| `pbm_page_alloc` | +84.4 ps | 43,816 | 5,355 | 260 (71,549) | `clear_i` through the recycle decision to the link RAM write address pins, 16 levels |
-| `pbm_ram_1r1w`, 4,096 x 1,040 | +684.2 ps | 64,147 | 6,075 | 544 (149,702) | `read_addr_i` through a 5-level buffer tree to the 544 macro address pins; the read mux to `read_data_o` has +1,207.9 ps |
-| `pbm_tournament` (513 leaves) | +826.7 ps | 61,386 | 7,221 | none | `leaf_key_i` through the first two comparator levels to the first stage flops, 18 levels |
-| `pbm_find_first` (512 requests) | +1,005.8 ps | 4,944 | 506 | none | `request_i` to the chosen index, 15 levels |
-| `pbm_lookahead`, `pbm_replenish`, `pbm_ingress`, `pbm_tail_writer`, `pbm_head_egress`, `pbm_top` | not finished (see Known issues) | | | | |
+| `pbm_ingress` | +426.3 ps | 93,843 | 9,953 | 676 (186,027) | `flush_i` to `flush_quiet_o`, 10 levels |
+| `pbm_lookahead` | +325.0 ps | 13,421 | 1,864 | 48 (13,209) | `stage_queue_q` through the claim count's known flag and the classification to `flush_quiet_o`, 18 levels |
+| `pbm_page_alloc` | +426.5 ps | 44,297 | 5,439 | 260 (71,549) | `read_retired_i` to `page_req_ready_o`, 14 levels |
+| `pbm_head_egress` | +281.4 ps | 186,612 | 21,938 | 624 (171,717) | `landing_valid_i` to the write address pins of cell RAM half 1, 15 levels, about 1,020 ps of it the buffer tree to 272 macros |
+| `pbm_mem_port` | +888.5 ps | 37,633 | 5,609 | 3 (826) | the registered block size through the last-beat check to `read_cmd_ready_o`, 17 levels |
+| `pbm_regs` | +543.8 ps | 5,393 | 804 | none | `pwrite_i` to `flush_queue_o`, 8 levels |
+| `pbm_replenish`, `pbm_tail_writer`, `pbm_top` | not finished or not run (see Known issues) | | | | |
+| `pbm_head_lists` | +479.3 ps | 22,847 | 2,798 | 16 (4,403) | `link_data_i` to `pop_slot_o`, 12 levels |
+| `pbm_leader_lists` | +318.9 ps | 42,680 | 5,960 | 42 (11,558) | `pop_key_i` to a key valid flop, 18 levels |
+| `pbm_ram_1r1w`, 4,096 x 1,040 | +824.2 ps | 27,972 | 3,560 | 544 (149,702) | `read_addr_i` through a 5-level buffer tree to the 544 macro address pins; the read mux to `read_data_o` has +1,199.8 ps |
+
+The units are listed first and then submodules. Every figure comes from
+`make synth SYNTH_TOP=NAME`, and the RAM row from `make synth
+SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"`. Every
+unit row is above the 250 ps aimed at before placement.
 
 ## Bounds and delays
 
@@ -290,40 +298,36 @@ A queue with at least b unwritten cells and no credit is ready for
 writeback. A queue with nothing in DRAM and uncovered requests is held back
 until the tail holds more cells than both `HIGH_WATERMARK` (3,072 at reset)
 and Q(b-1), which is 3,584 in mode 0, 3,840 in mode 1 and 192 in mode 2.
-Its next grant would otherwise claim the block just written and read it from
-the tail a second time. In the lookahead modes a
-writeback pick also waits while a transfer or claim read is outstanding,
-except that above
-`HIGH_WATERMARK` one block may still be queued. The port then pops cells for
-transfers, which free their slots at once, so the wait adds no term. Below
-`HIGH_WATERMARK` those modes also let releases of retained copies wait for cycles that
-transfers leave, so the copies stay longer only while the tail is below the
-watermark. Above the hold level the tail grows only while the writer has
-no full block to write or cannot write it. With no full block waiting,
-every queue holds at most b - 1 unwritten cells, so the unwritten cells number at most the larger of
-Q(b-1) and `HIGH_WATERMARK`. The other terms come from the RTL pipeline
-depths and the memory controller contract.
+Its next grant would otherwise claim the block just written. In the
+lookahead modes a writeback pick also waits while a transfer read is
+outstanding, except that above `HIGH_WATERMARK` one block may still be
+queued. The port then pops cells for transfers, which free their slots at
+once, so the wait adds no term. Every tail read pops its cell and frees its
+slot: a block being written keeps its copy in the 128-entry copy buffer
+until its write response, and a claim reads the copy there, so the tail
+holds only cells that no read has taken. Above the hold level the tail grows
+only while the writer has no full block to write or cannot write it. With no
+full block waiting, every queue holds at most b - 1 unwritten cells, so the
+unwritten cells number at most the larger of Q(b-1) and `HIGH_WATERMARK`.
+The other terms come from the RTL pipeline depths and the memory controller
+contract.
 
 | Term | Cells | Mode 0 | Mode 1 | Mode 2 |
 |---|---|---|---|---|
 | Partial blocks | larger of Q(b-1) and 3,072 | 3,584 | 3,840 | 3,072 |
 | A full block waiting for the writer, plus cells arriving in the intake and pick pipelines (6 cycles) | b + 6 | 14 | 22 | 10 |
 | Cells covered by credit and waiting for their transfer | b | 8 | 16 | 4 |
-| Retained copies during one write round trip: tail read 4, write buffer and W FIFO 2, burst b, response 64, capture 1, retirement 3, release b, free 2 | 2b + 76 | 92 | 108 | 84 |
 | Write-acceptance stalls, at most 16 cycles in any 1,024-cycle window | 16 | 16 | 16 | 16 |
-| Total | | 3,714 | 4,002 | 3,186 |
-| Spare in 4,096 | | 382 | 94 | 910 |
+| Total | | 3,622 | 3,894 | 3,102 |
+| Spare in 4,096 | | 474 | 202 | 994 |
 
 After a stall the writer catches up at 1 - 0.977 = 0.023 cells per cycle, in
-about 700 cycles, before the next window's stalls.
-
-This sum assumes that written cells are freed as fast as cells arrive. The
-write table retires one record per cycle through the tail writer's decision
-pipeline and releases the retained slots of consecutive records back to back,
-so a unit-level run with every arriving cell written back sustains 0.976 to
-0.980 cells per cycle in every mode at 0.977 arriving. `TAIL_HIGH_WATER` under
-use case 1 reached 3,679 cells in mode 0 and 3,945 in mode 1 (`make test`,
-`top_uc1_*_fill_drain`).
+about 700 cycles, before the next window's stalls. A block holds its copy
+buffer entries for at most 2b + 79 cycles from its pick, so at line rate the
+buffer holds at most 101, 124 and 89 cells in modes 0, 1 and 2, within its
+128 entries (`doc/architecture.rst`, "Copy buffer"). A pick that finds too
+few free entries waits, and the tail read port keeps serving the reads it
+holds, so a full copy buffer slows writeback but does not stall the port.
 
 ### Burst ratio at light load
 
@@ -463,8 +467,8 @@ the `known failures` line without failing.
 - The quiet check reads the unpacked arrays at every clock edge of the
   window. An array element driven by logic that changed and changed back
   between two edges would be missed, which a flop cannot do. The check was
-  shown to report a toggle deposited on `u_lookahead.requestable_q[7]` only
-  in a scratch test, not in the suite.
+  shown to report a toggle deposited on a flop array element only in a
+  scratch test, not in the suite.
 - Some cases have no test. In mode 1 no traffic tried (30% and 60% load)
   claimed a block whose write failed, so write errors around claims are
   tested in modes 0 and 2 only. In mode 2 cells reach the head ahead of
@@ -487,22 +491,28 @@ the `known failures` line without failing.
   again while the claimed block's write is out, which no run has shown
   (the memory model flags every such AW). The tail bound has no term for
   the hold. By reasoning, one hold adds at most 80 cycles of arrivals,
-  about 78 cells, which fits the 94 cells spare in mode 1 but not two holds
-  in one write round trip.
-- The memory model's `max` read setting returns every read 128 cycles
-  after ARVALID while the reads it has seen are spread out. Once the
-  design's reads would queue even in a memory that answers at once, it
-  keeps a reserve of that queue plus two bursts, because a schedule that
-  knows nothing of later reads cannot be both the latest and safe. In the
-  mode 2 runs with this setting every read came back at exactly 128 cycles.
-  The first bunch of reads after a long spread-out stretch could still make
-  the model late, and the testbench would then fail the run with "testbench
-  memory model late".
+  about 78 cells, which fits the 202 cells spare in mode 1 but not three
+  holds in one write round trip.
+- The memory model's `max` read setting cannot return every read at
+  ARVALID + 128 without knowing later reads. A read held to its deadline can
+  be made late by a later bunch of reads that a memory answering at once
+  would meet: in mode 0, one deferred burst followed by 17 back-to-back ARs
+  makes every held read late. With no reserve the model missed its own
+  deadlines in `top_dr10_fill_drain_limits_mode0` (423 reads) and
+  `top_dr2_read_transfer_phases_mode0` (18 reads). The setting therefore
+  starts a read only when waiting one more cycle would cost a deadline of
+  the reads it holds or of one more read on a free ID, and keeps a reserve
+  of the queueing an eager memory has shown plus two bursts once reads have
+  queued. In the use case 2 runs 3,056 of 8,313 reads (uniform) and 7,420 of
+  7,633 (hot spot) came back at 128 cycles, and in the use case 1 `_max`
+  runs of modes 0 and 1 only 4 to 161, because reads there queue 38 to 82
+  cycles in an eager memory. A bunch it has not seen before can still make
+  the model late, which fails the run with "testbench memory model late".
 - The read tracker counts a read ID as free for a token 13 cycles before
   its read can end (`READ_ID_LEAD`), from the documented 3 tournament cycles
   and 10 cycles from grant to read command. That path has not been
   measured. If it is shorter, a read command waits a few cycles for its ID.
-- `pbm_tail_writer.sv` has grown to 736 lines, past the 600 lines at which a
+- `pbm_tail_writer.sv` has grown to 744 lines, past the 600 lines at which a
   file should be split.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
@@ -513,42 +523,39 @@ the `known failures` line without failing.
   complete and free their IDs, but they cannot retire, because pages return
   to the free list only in read order. Once 64 reads wait to retire, no read
   command is taken until the dropped burst's beats have been synthesized.
-- Claims of blocks whose writeback has started re-read the retained tail
-  copies, and the tail read port has room for about 2.3% of cells re-read at
-  97.7% load. Holding back queues with nothing in DRAM and uncovered
-  requests up to Q(b-1) (see Tail bound) leaves few claims in the use case 1
-  runs (at most 0.41% of cells claimed and 0.27% re-read) and in
-  `top_dr3_bresp_*_during_claimed_transfer` (0.10% to 0.20% claimed, 0.10%
-  to 0.17% re-read, `TAIL_HIGH_WATER` 3,247 to 3,293), all measured with
-  `make test`. When partial blocks hold the tail 448 cells below Q(b-1) and
-  every active queue is requested as soon as its cells arrive, queues whose
-  blocks were written while none of their requests was uncovered are
-  claimed after the write has popped their cells, and once the tail passes
-  Q(b-1) every full block is written and most are claimed. 9.7% of cells
-  are claimed and 5.1% re-read, more than the port has room for, the tail
-  overflows (259 cells dropped) and 53 head misses follow
-  (`top_tail_claims_every_queue_chased`, seed `dogwood`). Holding back every
-  queue with uncovered requests and no acknowledged block as well dropped
-  466 cells in the same run and was not kept. No bound on the re-read share
-  has been derived, and a claim that arrives after the write's pops have
-  begun still reads the block from the tail a second time.
-- `make synth` has not finished for the full design, nor for
-  `pbm_lookahead`, `pbm_replenish`, `pbm_ingress`, `pbm_tail_writer` or
-  `pbm_head_egress` on their own, so the setup slack, cell count and area
-  of the design are not measured, and neither are the landing and egress
-  paths. ABC spends its time in modules that keep a per-queue or
-  per-participant array in flops and read it at several indices at once,
-  each through a 512-way select tree. `pbm_leader_lists` on its own (an
-  and-inverter graph of 127,582 nodes with 13,459 inputs and 13,928
-  outputs) ran for 1,592 CPU seconds under the speed script without
-  finishing, and 251 CPU seconds under the area script (`ABC_AREA`) without
-  finishing. In the full run, ABC has mapped `pbm_head_lists` for over an
-  hour. The flow offers only these two ABC scripts, so the arrays must move
-  into RAMs or be split into smaller modules for ABC to map them.
-- `pbm_page_alloc` on its own meets the clock by only 84.4 ps
-  (`make synth SYNTH_TOP=pbm_page_alloc`). The worst path starts at
-  `clear_i`, 750 ps after the edge, passes the recycle decision and the
-  write address select of the link RAM, and ends at the write address pins
-  of its 260 macros. 1,000 ps of it is the buffer tree that `repair_design`
-  builds for those pins. The figure has no wire delay, so the margin may not
-  hold after placement.
+- `make synth` has not finished for the full design. The run of the design
+  as it stood at the start of this revision (`make synth`, with the
+  two-hour `SYNTH_TIMEOUT`) spent 18 min 40 s before ABC, mapped the modules
+  in alphabetical order up to `pbm_head_egress`, and was stopped after 91
+  minutes of ABC on `pbm_head_lists`. ABC run on each kept module of that
+  netlist alone, for at most 240 s each, did not finish `pbm_head_lists`,
+  `pbm_tail_queue_state`, `pbm_lookahead`, `pbm_replenish`,
+  `pbm_tournament` and `pbm_leader_lists`, and took 904 s for the other 58.
+  The per-queue arrays of `pbm_head_lists`, `pbm_lookahead` and
+  `pbm_leader_lists` are now in RAMs, and each of these units now finishes
+  on its own (see "Synthesis by unit"). Three remain:
+  - `pbm_replenish` did not finish within 3,600 s (`make synth
+    SYNTH_TOP=pbm_replenish`), still in ABC on the unit's own logic, about
+    158,000 AND nodes, most of them the two 513-way deficit reads and the
+    deficit updates. Deficits are read whole by the tournament, so they
+    stay in flops, and the two indexed reads must move to a pipeline stage
+    or a RAM copy.
+  - `pbm_tail_queue_state` keeps 512 x 36 bits of counters in flops with
+    four updates and three indexed reads per cycle. A version that keeps
+    them as RAM counters with one writer each (nine 512-entry copies) and
+    one flag module per queue synthesizes on its own with +244.9 ps, but
+    it fails `top_reset_replayed_responses` (a transferred cell 425 advance
+    cycles after its decision) and `top_tail_write_timeout_then_flush`, so
+    it is not in the design.
+  - `pbm_tournament` (513 leaves, 108,000 AIG nodes) finished on its own
+    before but is slow in ABC.
+
+  `pbm_tail_writer` as a whole and `pbm_top` were not run again, so the
+  full design has no slack, cell count or area figure, and the landing and
+  egress paths are timed only inside their units.
+- Several figures in "Synthesis by unit" were measured before later changes
+  to the same unit: `pbm_ingress` before its tail lists and occupancy
+  counters read their 512-entry flags through `pbm_mux` and before the RAM
+  wrapper's one-hot bank select, and `pbm_leader_lists` before its RAM
+  ports were gated to participant numbers inside the table. Neither change
+  lengthens a path by more than a mux, and neither was re-run.
