@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """List mutable RTL lines, or apply one operator to one line."""
 
+import csv
 import re
 import sys
 
@@ -28,6 +29,20 @@ def code_part(line):
     return line.split("//", 1)[0]
 
 
+def drawn_lines(table):
+    """Lines that a row of the table already mutates where it now stands."""
+    taken = set()
+    for row in csv.DictReader(open(table), delimiter="\t"):
+        try:
+            lines = open(row["file"]).read().split("\n")
+        except FileNotFoundError:
+            continue
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            taken.add((row["file"], number))
+    return taken
+
+
 def main():
     if sys.argv[1] == "--apply":
         operators = {name: (pattern, replacement) for name, pattern, replacement in load_operators(sys.argv[2])}
@@ -38,8 +53,13 @@ def main():
         mutated = pattern.sub(replacement, code, count=1) + line[len(code):]
         print(f"{line}\t{mutated}")
         return
-    operators = load_operators(sys.argv[1])
-    for path in sys.argv[2:]:
+    arguments = sys.argv[1:]
+    taken = set()
+    if arguments[0] == "--skip":
+        taken = drawn_lines(arguments[1])
+        arguments = arguments[2:]
+    operators = load_operators(arguments[0])
+    for path in arguments[1:]:
         # Skip simulation-only checkers, and the assertion section that ends every module, whose
         # helper signals feed assertions only
         if path.endswith("_checker.sv"):
@@ -55,7 +75,7 @@ def main():
             if in_assertion:
                 in_assertion = not code.rstrip().endswith(";")
                 continue
-            if SKIP.match(code) or not code.strip():
+            if SKIP.match(code) or not code.strip() or (path, number) in taken:
                 continue
             usable = [name for name, pattern, _ in operators if pattern.search(code)]
             if not usable:

@@ -21,15 +21,23 @@ last=$(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -n 1)
 next=$(( 10#${last:-0} + 1 ))
 
 # Keep each draw repeatable for a given unit and first row
+# Hash the seed into the stream, because shuf decides a small draw from its
+# first bytes, which a repeated seed text shares with every other seed.
 seed="armadale-$unit-$next"
-random_source() { yes "$seed" | head -c 65536; }
+random_source() {
+  python3 -c 'import hashlib, signal, sys
+signal.signal(signal.SIGPIPE, signal.SIG_DFL)
+seed = sys.argv[1].encode()
+sys.stdout.buffer.write(b"".join(hashlib.sha256(seed + block.to_bytes(4, "big")).digest() for block in range(2048)))' "$seed"
+}
 
 # List candidate lines of the unit's files
 files=${*:-$(ls rtl/pbm_"$unit".sv rtl/pbm_"$unit"_*.sv 2>/dev/null || true)}
 [ -n "$files" ] || { echo "draw: no RTL for unit $unit"; exit 1; }
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
-python3 dv/mutants/candidates.py "$operators" $files > "$candidates"
+# Leave out lines that a row of the table already mutates
+python3 dv/mutants/candidates.py --skip "$table" "$operators" $files > "$candidates"
 
 # Draw control lines until they make up half of the table
 rows=$(tail -n +2 "$table" | wc -l)
