@@ -40,9 +40,14 @@ says so.
        retained copies. The BRESP arrives during the transfer and frees the
        slots, which are reallocated and read.
      - data corruption
-     - A claimed block's retained slots pass to the transfer, which frees
-       each slot after reading it. The claimed write record frees nothing.
-     - ``top_dr3_bresp_sweep_during_claimed_transfer``, ``top_dr3_bresp_max_during_claimed_transfer``: passing at 97.7% with the tail above ``HIGH_WATERMARK`` and 16% to 17% of cells claimed. Write-table assertion that a claimed record releases nothing. ``top_tail_claims_every_queue_chased``: failing, tail overflow (known issue)
+     - Every tail slot is freed at its pop, and a written block stays in
+       the copy buffer until its write response. A claim sends the block
+       from the copy buffer, and a claimed record frees its block there only
+       after the claim has sent its last cell.
+     - ``top_dr3_bresp_sweep_during_claimed_transfer``,
+       ``top_dr3_bresp_max_during_claimed_transfer``: passing at 97.7% with
+       the tail above ``HIGH_WATERMARK`` and 16% to 17% of cells claimed.
+       Write-table assertion that a claimed record releases nothing
    * - DR-4
      - A grant pops the leader at slot 700 while the next leader is appended
        by writing next-leader[700]. The 1R1W RAM returns the old value and the
@@ -224,11 +229,11 @@ The cases below were found while the design was built and tested.
        reset, and ``TAIL_OCCUPANCY`` never returns to zero.
      - hang, tail slot leak
      - The write table withdraws a shown command when the time-out response
-       arrives, since the memory port takes none after it. At the flush
-       detach, the queue's unissued and unclaimed records are marked, and
-       their retained slots are released through the release path in cycles
-       without a head release. Such records hold no copies and no longer
-       count against idle.
+       arrives, since the memory port takes none after it. Every tail slot
+       is freed at its pop, so no slot waits for the write. At the flush
+       detach, the queue's unissued and unclaimed records are dropped. Each
+       keeps its block in the copy buffer until reset and no longer counts
+       against idle.
      - ``top_tail_write_timeout_then_flush``: passing
    * - DR-20
      - Mode 0 with the lazy threshold at 0: one block of each of 12 queues is
@@ -256,8 +261,7 @@ The cases below were found while the design was built and tested.
        or a transfer is being sized, so transfers find no writeback queued
        ahead of them. Writeback has only to keep pace with arrivals over
        time. Above ``HIGH_WATERMARK`` one picked block may still wait for the
-       port, so writeback never stops there. Below it, releases of retained
-       slots also take only the cycles that transfers leave.
+       port, so writeback never stops there.
      - ``top_reset_mid_traffic_mode0``, ``_mode2``,
        ``top_reset_replayed_responses``, ``top_reset_random_point_mode0``,
        ``top_dr2_read_transfer_phases_mode0`` and ``_mode1``,
@@ -367,8 +371,62 @@ The cases below were found while the design was built and tested.
        command that never comes, so ``STATUS`` never shows idle after the
        buffer drains, and no mode change is accepted until reset.
      - hang (idle)
-     - Once writes have stopped, the write buffer drops beats that no
-       command will follow. The block's cells are sent from the retained
-       tail copies by claims.
+     - Once writes have stopped, no W beat is sent for a block whose command
+       was not taken. The block's cells are sent from the copy buffer by
+       claims.
      - ``top_status_write_timeout_under_traffic`` (seeds ``juniper``,
        ``sorrel``, ``quince``) and ``_mode0``: passing
+   * - DR-29
+     - Mode 2 fill-then-drain, with the append ring split into two lanes so
+       that transfers pass reservations. Grant k's ``BLOCK`` entry waits
+       for its page ``CONSUME``, grant k+1 claims the next block, and its
+       cells are linked ahead of block k, so the queue's requests take block
+       k+1's cells first.
+     - data corruption
+     - One append ring in allocation order. Each queue's head list is
+       linked in that order, so a queue's cells cannot pass each other.
+     - ``top_uc1_mode0_hot_spot``, per-queue order in every top-level run:
+       passing. ``top_uc2_mode2_fill_drain``: order kept, head misses,
+       failing (known issue)
+   * - DR-30
+     - Two tail read lanes, one for writeback and one for transfers. A
+       write job of queue q waits in its lane and a grant claims its record,
+       so the claim reads cells the write has not popped yet. A credit
+       transfer waits while the writeback lane pops q's older cells.
+     - data corruption
+     - One tail read port with one pop order per queue. A queue's write and
+       transfer jobs are served in the order they were queued.
+     - ``top_claimed_transfer_bresp_offsets``,
+       ``top_writeback_under_credit``: passing
+   * - DR-31
+     - Mode 1 with the tail cell RAM split into halves by slot parity.
+       Steering queue starts fills one half while the other has 200 slots
+       free, with 3,850 cells stored against a bound of 4,002.
+     - tail overflow
+     - One pool of tail slots, so a cell's slot does not depend on its
+       position in its queue.
+     - ``top_dr17_write_stalls_full_tail_mode1``: no overflow, over L
+       (known issue)
+   * - DR-32
+     - Mode 0: 256 queues each get one cell and one request, so each is
+       granted a block of mostly credit, and 256 others hold 7 cells each.
+       Arrivals then go to the first set and requests to the second at
+       97.7%, and transfers owe about 1.83 cells per cycle for about 1,830
+       cycles through one tail read port served in job order.
+     - cover failure, head miss
+     - Tail reads served by deadline: cells present at their grant, oldest
+       grant first, then cells committed after their grant in request
+       order, then writeback and grantless transfers, which yield between
+       pops. Not built (known issue).
+     - ``top_credit_ahead_mode0``: no head miss, over L, failing (known
+       issue)
+   * - DR-33
+     - Mode 0 at 97.7% with queues chased above ``HIGH_WATERMARK``
+       (``top_tail_claims_every_queue_chased``): 9.7% of cells are claimed
+       and 5.1% read from the tail twice, once for the write and once for
+       the claim, while the tail read port has 2.3% of its cycles to spare.
+     - tail overflow, head miss
+     - Each written block stays in a 128-entry copy buffer from its pops to
+       its write response. A claim sends the block from the copy buffer, and
+       every tail slot is freed at its pop.
+     - ``top_tail_claims_every_queue_chased``: STATUS33
