@@ -693,6 +693,16 @@ leader pops, and ``grant`` is valid. The next leader is loaded one cycle
 after the pop. Low-latency mode takes its result after 3 stages, at the
 64-leaf level.
 
+The deficits and the counts of cells not yet granted stay in flops, because
+the ``uncovered`` flags and the tournament leaves read them all at once. A read at the event, the
+decision, the commit or the grantless queue is a one-hot AND-OR select
+(``pbm_mux``), and each entry loads the OR of its sources, each masked by
+one select, with the held value as one more source. The leader lists decode
+the event, decision and flush participants in two halves and pass the
+decodes on to the deficits. Keep these decodes in a module apart from the
+per-entry updates, because a decoded bit is almost never set in random
+simulation and ABC then spends a long time on the logic it feeds.
+
 The leader-list tails and links are RAMs, kept off the event path. A leader
 is written to its participant's tail one cycle after its event, and linked
 from the previous tail, which that write reads back, one cycle later. The

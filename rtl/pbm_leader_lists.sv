@@ -28,7 +28,11 @@ module pbm_leader_lists
 
     output logic [PARTICIPANTS-1:0] key_valid_o,
     output logic [    KEY_BITS-1:0] key_o      [PARTICIPANTS],
-    output logic                    busy_o
+    output logic                    busy_o,
+
+    output logic [PARTICIPANTS-1:0] append_hot_o,
+    output logic [PARTICIPANTS-1:0] pop_hot_o,
+    output logic [PARTICIPANTS-1:0] drop_hot_o
 );
 
   // A key is a delay-line slot with one lap bit above it
@@ -37,8 +41,44 @@ module pbm_leader_lists
     dl_slot_t slot;
   } key_t;
 
+  // Decode participants in two halves
+  // Each entry then costs one AND gate on top of two small decoders.
+  localparam int unsigned HALF_BITS = (PART_BITS + 1) / 2;
+  localparam int unsigned HALF_COUNT = 1 << HALF_BITS;
+
+  typedef logic [HALF_BITS-1:0] half_t;
+  typedef logic [HALF_COUNT-1:0] half_hot_t;
+  typedef logic [PARTICIPANTS-1:0] participant_hot_t;
+
+  function automatic half_hot_t decode_half(half_t value);
+    half_hot_t hot;
+    for (int unsigned count = 0; count < HALF_COUNT; count++) begin
+      hot[count] = value == half_t'(count);
+    end
+    return hot;
+  endfunction
+
+  function automatic participant_hot_t decode(participant_t participant);
+    half_t low;
+    half_t high;
+    half_hot_t low_hot;
+    half_hot_t high_hot;
+    participant_hot_t hot;
+    {high, low} = (2 * HALF_BITS)'(participant);
+    low_hot = decode_half(low);
+    high_hot = decode_half(high);
+    for (int unsigned index = 0; index < PARTICIPANTS; index++) begin
+      hot[index] = low_hot[index%HALF_COUNT] && high_hot[index/HALF_COUNT];
+    end
+    return hot;
+  endfunction
+
   key_t key_q[PARTICIPANTS];
   logic [PARTICIPANTS-1:0] key_valid_q;
+  participant_hot_t append_hot;
+  participant_hot_t load_hot;
+  participant_hot_t drop_hot;
+  participant_hot_t pop_hot;
 
   key_t append_key;
   key_t pop_key;
@@ -180,7 +220,7 @@ module pbm_leader_lists
   assign pop_single = pop_key.slot == pop_tail;
   assign same_participant = pop_valid_i && append_valid_i &&
       (pop_participant_i == append_participant_i);
-  assign append_linked = key_valid_q[append_participant_i] && !(same_participant && pop_single);
+  assign append_linked = (|(key_valid_q & append_hot)) && !(same_participant && pop_single);
   assign append_first = append_valid_i && !append_linked;
   assign link_read = pop_valid_i && !pop_single;
   assign pop_empties = pop_valid_i && pop_single;
@@ -238,19 +278,24 @@ module pbm_leader_lists
   assign busy_o = load_valid_q;
 
   // Update each key on its own
-  // Every entry decodes its index and picks one of the two sources, so that
-  // the update costs one select per key bit. An if-else chain in a loop over
-  // the array makes the front end build two selects per bit instead.
+  // Every entry picks one of the two sources, so that the update costs one
+  // select per key bit. An if-else chain in a loop over the array makes the
+  // front end build two selects per bit instead.
+  assign append_hot = decode(append_participant_i);
+  assign load_hot = decode(load_participant_q);
+  assign drop_hot = decode(drop_participant_i);
+  assign pop_hot = decode(pop_participant_i);
+
   for (genvar index = 0; index < PARTICIPANTS; index++) begin : g_key
     logic first_hit;
     logic load_hit;
     logic drop_hit;
     logic empty_hit;
 
-    assign first_hit = append_first && (append_participant_i == participant_t'(index));
-    assign load_hit  = load_valid_q && (load_participant_q == participant_t'(index));
-    assign drop_hit  = drop_valid_i && (drop_participant_i == participant_t'(index));
-    assign empty_hit = pop_empties && (pop_participant_i == participant_t'(index));
+    assign first_hit = append_first && append_hot[index];
+    assign load_hit  = load_valid_q && load_hot[index];
+    assign drop_hit  = drop_valid_i && drop_hot[index];
+    assign empty_hit = pop_empties && pop_hot[index];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -274,6 +319,14 @@ module pbm_leader_lists
   end
 
   assign key_valid_o = key_valid_q;
+
+  // Share the decodes
+  // The deficits are updated at the same participants. Taken from here, the
+  // decodes sit in another module than the deficit updates, which keeps ABC
+  // from spending long on nets that random simulation almost never sets.
+  assign append_hot_o = append_hot;
+  assign pop_hot_o = pop_hot;
+  assign drop_hot_o = drop_hot;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -58,39 +58,49 @@ module pbm_replenish
   localparam int unsigned KEY_BITS = DEFICIT_BITS;
   localparam int unsigned LIST_KEY_BITS = DL_BITS + 1;
   localparam int unsigned AVAILABLE_BITS = QUEUE_COUNT_BITS + 1;
+  localparam int unsigned DELTA_BITS = BLOCK_CELL_BITS + 2;
   localparam int unsigned TREE_STAGES = ($clog2(PARTICIPANTS) + 1) / 2;
   localparam int unsigned SUBTREE_STAGES = (SUBTREE_LEVELS + 1) / 2;
   localparam int unsigned QUIET_BITS = $clog2(TREE_STAGES + 1);
 
   typedef logic signed [DEFICIT_BITS-1:0] deficit_t;
   typedef logic signed [AVAILABLE_BITS-1:0] available_t;
+  typedef logic signed [DELTA_BITS-1:0] delta_t;
   typedef logic [KEY_BITS-1:0] tree_key_t;
   typedef logic [LIST_KEY_BITS-1:0] list_key_t;
   typedef logic [QUIET_BITS-1:0] quiet_count_t;
+
+  // Decodes
+  // The leader lists decode the event, decision and flush participants for
+  // the deficits as well. The subtree queues are decoded here.
+  typedef logic [PARTICIPANTS-1:0] participant_hot_t;
+  typedef logic [SUBTREE_QUEUES-1:0] subtree_hot_t;
+  typedef logic [SUBTREE_INDEX_BITS-1:0] subtree_index_t;
+
+  function automatic subtree_hot_t decode_subtree(subtree_index_t index);
+    subtree_hot_t hot;
+    for (int unsigned entry = 0; entry < SUBTREE_QUEUES; entry++) begin
+      hot[entry] = index == subtree_index_t'(entry);
+    end
+    return hot;
+  endfunction
 
   // Configuration
   logic ecqf;
   block_cells_t block;
   block_cells_t block_mask;
-  deficit_t block_deficit;
-  available_t block_available;
 
   assign ecqf = cfg_i.mode_cfg.policy == POLICY_ECQF;
   assign block = cfg_i.mode_cfg.block_cells;
   assign block_mask = block - 1'b1;
-  assign block_deficit = deficit_t'(block);
-  assign block_available = available_t'(block);
 
   // Flush mask
   logic detach;
-  logic [PARTICIPANTS-1:0] flushing;
+  participant_hot_t flush_hot;
+  participant_hot_t flushing;
 
-  assign detach = flush_detach_i && flush_i.active;
-
-  always_comb begin
-    flushing = '0;
-    flushing[participant_t'(flush_i.queue)] = flush_i.active;
-  end
+  assign detach   = flush_detach_i && flush_i.active;
+  assign flushing = flush_hot & {PARTICIPANTS{flush_i.active}};
 
   // Request events
   // In low-latency mode the phantom has no part, and no leader lists are kept.
@@ -146,62 +156,120 @@ module pbm_replenish
   // that finds A - C at a non-negative multiple of b. Taking b off first
   // would not change that, so the order within the cycle does not matter.
   deficit_t deficit_q[PARTICIPANTS];
+  deficit_t subtree_deficit[SUBTREE_QUEUES];
+  participant_hot_t event_hot;
+  participant_hot_t decision_hot;
+  subtree_hot_t grantless_hot;
   deficit_t event_deficit;
   deficit_t event_result;
+  deficit_t decision_deficit;
   deficit_t apply_deficit;
   deficit_t apply_result;
+  deficit_t grantless_read;
   deficit_t grantless_result;
   logic event_meets_apply;
   logic event_meets_grantless;
   logic apply_meets_grantless;
   logic event_leader;
 
-  assign event_deficit = deficit_q[event_participant];
+  assign grantless_hot = decode_subtree(grantless_queue_i[SUBTREE_INDEX_BITS-1:0]);
+
+  for (genvar index = 0; index < SUBTREE_QUEUES; index++) begin : g_subtree_deficit
+    assign subtree_deficit[index] = deficit_q[index];
+  end
+
+  // Read the deficits at the event, the decision and the grantless queue
+  pbm_mux #(
+      .T      (deficit_t),
+      .ENTRIES(PARTICIPANTS),
+      .ONE_HOT(1'b1)
+  ) u_event_deficit (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(deficit_q),
+      .select_i (event_hot),
+      .entry_o  (event_deficit)
+  );
+
+  pbm_mux #(
+      .T      (deficit_t),
+      .ENTRIES(PARTICIPANTS),
+      .ONE_HOT(1'b1)
+  ) u_decision_deficit (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(deficit_q),
+      .select_i (decision_hot),
+      .entry_o  (decision_deficit)
+  );
+
+  pbm_mux #(
+      .T      (deficit_t),
+      .ENTRIES(SUBTREE_QUEUES),
+      .ONE_HOT(1'b1)
+  ) u_grantless_deficit (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(subtree_deficit),
+      .select_i (grantless_hot),
+      .entry_o  (grantless_read)
+  );
+
   assign event_meets_apply = apply && (apply_participant == event_participant);
   assign event_meets_grantless = grantless && (grantless_participant == event_participant);
   assign apply_meets_grantless = grantless && (grantless_participant == decision_participant);
-  assign event_result = event_deficit + 1'b1 - (event_meets_apply ? block_deficit : '0) -
-      (event_meets_grantless ? grantless_deficit : '0);
-  assign apply_deficit = deficit_q[decision_participant] -
-      (apply_meets_grantless ? grantless_deficit : '0);
-  assign apply_result = apply_deficit - block_deficit;
-  assign grantless_result =
-      deficit_q[participant_t'(grantless_queue_i[SUBTREE_INDEX_BITS-1:0])] - grantless_deficit;
+
+  // Sum the small terms while the deficits are read
+  delta_t event_delta;
+  delta_t apply_taken;
+
+  assign event_delta = delta_t'(1) - (event_meets_apply ? delta_t'(block) : '0) -
+      (event_meets_grantless ? delta_t'(grantless_cells_i) : '0);
+  assign apply_taken = delta_t'(block) + (apply_meets_grantless ? delta_t'(grantless_cells_i) : '0);
+  assign event_result = event_deficit + deficit_t'(event_delta);
+  assign apply_deficit = decision_deficit - (apply_meets_grantless ? grantless_deficit : '0);
+  assign apply_result = decision_deficit - deficit_t'(apply_taken);
+  assign grantless_result = grantless_read - grantless_deficit;
   assign event_leader = ecqf && !event_deficit[DEFICIT_BITS-1] &&
       ((event_deficit[BLOCK_CELL_BITS-1:0] & block_mask) == '0);
 
+  // Find the entries each update hits
+  participant_hot_t zero_hit;
+  participant_hot_t event_hit;
+  participant_hot_t apply_hit;
+  participant_hot_t grantless_hit;
+
+  assign zero_hit = {PARTICIPANTS{clear_i}} | (flush_hot & {PARTICIPANTS{detach}});
+  assign event_hit = event_hot & {PARTICIPANTS{event_counted}};
+  assign apply_hit = decision_hot & {PARTICIPANTS{apply}};
+  assign grantless_hit = PARTICIPANTS'(grantless_hot & {SUBTREE_QUEUES{grantless}});
+
   // Update each deficit on its own
-  // Every entry decodes its index, picks its source and masks it to zero on
-  // a clear or detach, so that the update costs about one select per bit.
-  // Written as an if-else chain, the front end builds two selects per bit.
-  // Only the queues of the subtree take grantless transfers.
+  // Every entry turns its hits into one select per source, the held value
+  // included, and ORs the selected words. That costs about five gates per
+  // bit, where a write enable in front of a chain of selects costs seven. A
+  // clear or a detach selects nothing, which writes zero.
   for (genvar index = 0; index < PARTICIPANTS; index++) begin : g_deficit
-    logic zero_hit;
-    logic event_hit;
-    logic apply_hit;
-    logic grantless_hit;
-    deficit_t granted_result;
-    deficit_t next_deficit;
+    logic take_event;
+    logic take_apply;
+    logic take_grantless;
+    logic hold;
 
-    assign zero_hit = clear_i || (detach && (participant_t'(index) == participant_t'(flush_i.queue)));
-    assign event_hit = event_counted && (event_participant == participant_t'(index));
-    assign apply_hit = apply && (apply_participant == participant_t'(index));
-
-    if (index < SUBTREE_QUEUES) begin : g_grantless
-      assign grantless_hit  = grantless && (grantless_participant == participant_t'(index));
-      assign granted_result = apply_hit ? apply_result : grantless_result;
-    end else begin : g_granted
-      assign grantless_hit  = 1'b0;
-      assign granted_result = apply_result;
-    end
-
-    assign next_deficit = (event_hit ? event_result : granted_result) & {DEFICIT_BITS{!zero_hit}};
+    assign take_event = event_hit[index] && !zero_hit[index];
+    assign take_apply = apply_hit[index] && !event_hit[index] && !zero_hit[index];
+    assign take_grantless = grantless_hit[index] && !apply_hit[index] && !event_hit[index] &&
+        !zero_hit[index];
+    assign hold = !(zero_hit[index] || event_hit[index] || apply_hit[index] ||
+        grantless_hit[index]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         deficit_q[index] <= '0;
-      end else if (zero_hit || event_hit || apply_hit || grantless_hit) begin
-        deficit_q[index] <= next_deficit;
+      end else begin
+        deficit_q[index] <= (event_result & {DEFICIT_BITS{take_event}}) |
+            (apply_result & {DEFICIT_BITS{take_apply}}) |
+            (grantless_result & {DEFICIT_BITS{take_grantless}}) |
+            (deficit_q[index] & {DEFICIT_BITS{hold}});
       end
     end
   end
@@ -215,10 +283,15 @@ module pbm_replenish
   // Only low-latency mode needs them, for the queues of its subtree.
   available_t available_q[SUBTREE_QUEUES];
   participant_t commit_participant;
+  subtree_hot_t commit_hot;
+  subtree_hot_t decision_subtree_hot;
   logic commit_counted;
   logic commit_meets_apply;
   logic commit_meets_grantless;
   logic apply_available_meets_grantless;
+  available_t commit_available;
+  available_t decision_available;
+  available_t grantless_available_read;
   available_t commit_result;
   available_t grant_available_result;
   available_t grantless_available_result;
@@ -226,34 +299,87 @@ module pbm_replenish
   assign commit_counted = commit_valid_i && !ecqf && !clear_i &&
       ({1'b0, commit_i.queue} < (QUEUE_BITS + 1)'(SUBTREE_QUEUES));
   assign commit_participant = participant_t'(commit_i.queue);
+  assign commit_hot = decode_subtree(commit_i.queue[SUBTREE_INDEX_BITS-1:0]);
+  assign decision_subtree_hot = SUBTREE_QUEUES'(decision_hot);
+
+  // Read the counts at the commit, the decision and the grantless queue
+  pbm_mux #(
+      .T      (available_t),
+      .ENTRIES(SUBTREE_QUEUES),
+      .ONE_HOT(1'b1)
+  ) u_commit_available (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(available_q),
+      .select_i (commit_hot),
+      .entry_o  (commit_available)
+  );
+
+  pbm_mux #(
+      .T      (available_t),
+      .ENTRIES(SUBTREE_QUEUES),
+      .ONE_HOT(1'b1)
+  ) u_decision_available (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(available_q),
+      .select_i (decision_subtree_hot),
+      .entry_o  (decision_available)
+  );
+
+  pbm_mux #(
+      .T      (available_t),
+      .ENTRIES(SUBTREE_QUEUES),
+      .ONE_HOT(1'b1)
+  ) u_grantless_available (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .entries_i(available_q),
+      .select_i (grantless_hot),
+      .entry_o  (grantless_available_read)
+  );
+
   assign commit_meets_apply = apply && (apply_participant == commit_participant);
   assign commit_meets_grantless = grantless && (grantless_participant == commit_participant);
   assign apply_available_meets_grantless = grantless &&
       (grantless_participant == apply_participant);
-  assign commit_result = available_q[commit_i.queue[SUBTREE_INDEX_BITS-1:0]] + 1'b1 -
-      (commit_meets_apply ? block_available : '0) -
-      (commit_meets_grantless ? grantless_available : '0);
-  assign grant_available_result = available_q[apply_participant[SUBTREE_INDEX_BITS-1:0]] -
-      block_available - (apply_available_meets_grantless ? grantless_available : '0);
-  assign grantless_available_result =
-      available_q[grantless_participant[SUBTREE_INDEX_BITS-1:0]] - grantless_available;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned index = 0; index < SUBTREE_QUEUES; index++) begin
+  // Sum the small terms while the counts are read
+  delta_t commit_delta;
+  delta_t grant_taken;
+
+  assign commit_delta = delta_t'(1) - (commit_meets_apply ? delta_t'(block) : '0) -
+      (commit_meets_grantless ? delta_t'(grantless_cells_i) : '0);
+  assign grant_taken = delta_t'(block) +
+      (apply_available_meets_grantless ? delta_t'(grantless_cells_i) : '0);
+  assign commit_result = commit_available + available_t'(commit_delta);
+  assign grant_available_result = decision_available - available_t'(grant_taken);
+  assign grantless_available_result = grantless_available_read - grantless_available;
+
+  // Update each count on its own
+  for (genvar index = 0; index < SUBTREE_QUEUES; index++) begin : g_available
+    logic commit_hit;
+    logic grant_hit;
+    logic take_commit;
+    logic take_grant;
+    logic take_grantless;
+    logic hold;
+
+    assign commit_hit = commit_counted && commit_hot[index];
+    assign grant_hit = apply_hit[index] && !ecqf;
+    assign take_commit = commit_hit && !zero_hit[index];
+    assign take_grant = grant_hit && !commit_hit && !zero_hit[index];
+    assign take_grantless = grantless_hit[index] && !grant_hit && !commit_hit && !zero_hit[index];
+    assign hold = !(zero_hit[index] || commit_hit || grant_hit || grantless_hit[index]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         available_q[index] <= '0;
-      end
-    end else begin
-      for (int unsigned index = 0; index < SUBTREE_QUEUES; index++) begin
-        if (clear_i || (detach && (participant_t'(index) == participant_t'(flush_i.queue)))) begin
-          available_q[index] <= '0;
-        end else if (commit_counted && (participant_t'(index) == commit_participant)) begin
-          available_q[index] <= commit_result;
-        end else if (apply && !ecqf && (apply_participant == participant_t'(index))) begin
-          available_q[index] <= grant_available_result;
-        end else if (grantless && (grantless_participant == participant_t'(index))) begin
-          available_q[index] <= grantless_available_result;
-        end
+      end else begin
+        available_q[index] <= (commit_result & {AVAILABLE_BITS{take_commit}}) |
+            (grant_available_result & {AVAILABLE_BITS{take_grant}}) |
+            (grantless_available_result & {AVAILABLE_BITS{take_grantless}}) |
+            (available_q[index] & {AVAILABLE_BITS{hold}});
       end
     end
   end
@@ -287,7 +413,10 @@ module pbm_replenish
       .drop_participant_i  (participant_t'(flush_i.queue)),
       .key_valid_o         (key_valid),
       .key_o               (key),
-      .busy_o              (lists_busy)
+      .busy_o              (lists_busy),
+      .append_hot_o        (event_hot),
+      .pop_hot_o           (decision_hot),
+      .drop_hot_o          (flush_hot)
   );
 
   // Tournament leaves
@@ -333,7 +462,9 @@ module pbm_replenish
       logic requested;
 
       assign deficit_key = {~deficit_q[index][DEFICIT_BITS-1], deficit_q[index][DEFICIT_BITS-2:0]};
-      assign whole_block = available_q[index] >= block_available;
+      assign whole_block = !available_q[index][AVAILABLE_BITS-1] &&
+          ((available_q[index][AVAILABLE_BITS-2:BLOCK_CELL_BITS] != '0) ||
+          (available_q[index][BLOCK_CELL_BITS-1:0] >= block));
       assign requested = uncovered_o[index];
       assign deficit_valid = !available_q[index][AVAILABLE_BITS-1] &&
           (available_q[index] != '0) && below_target_o[index] &&
@@ -486,22 +617,50 @@ module pbm_replenish
   assign decision_participant = ecqf ? root_index : tap_index;
   assign over_target = !ecqf && ((apply_deficit <= deficit_floor) ||
       (grantless_next_valid_i && (participant_t'(grantless_next_queue_i) == decision_participant)));
-  assign decision_masked = flushing[decision_participant] || over_target;
+  assign decision_masked = (flush_i.active && (participant_t'(flush_i.queue) == decision_participant)) ||
+      over_target;
   assign apply = decision_valid && decision_found && !decision_masked && !clear_i;
   assign apply_participant = decision_participant;
 
   // Rotate the tie order
   // Participants above the winner go first at the next decision. The order
-  // is kept decoded so that the first tree stage sees flops only.
+  // is kept decoded so that the first tree stage sees flops only. An entry
+  // is above the winner when its high half is, or when the high halves are
+  // equal and its low half is.
+  localparam int unsigned HALF_BITS = (PART_BITS + 1) / 2;
+  localparam int unsigned HALF_COUNT = 1 << HALF_BITS;
+
+  typedef logic [HALF_BITS-1:0] half_t;
+  typedef logic [HALF_COUNT-1:0] half_hot_t;
+
+  half_t apply_low;
+  half_t apply_high;
+  half_hot_t low_above;
+  half_hot_t high_above;
+  half_hot_t high_equal;
+  participant_hot_t above_apply;
+
+  assign {apply_high, apply_low} = (2 * HALF_BITS)'(apply_participant);
+
+  always_comb begin
+    for (int unsigned count = 0; count < HALF_COUNT; count++) begin
+      low_above[count]  = half_t'(count) > apply_low;
+      high_above[count] = half_t'(count) > apply_high;
+      high_equal[count] = half_t'(count) == apply_high;
+    end
+    for (int unsigned index = 0; index < PARTICIPANTS; index++) begin
+      above_apply[index] = high_above[index/HALF_COUNT] ||
+          (high_equal[index/HALF_COUNT] && low_above[index%HALF_COUNT]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ahead_q <= '1;
     end else if (clear_i) begin
       ahead_q <= '1;
     end else if (apply) begin
-      for (int unsigned index = 0; index < PARTICIPANTS; index++) begin
-        ahead_q[index] <= participant_t'(index) > apply_participant;
-      end
+      ahead_q <= above_apply;
     end
   end
 

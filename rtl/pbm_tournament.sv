@@ -53,6 +53,28 @@ module pbm_tournament #(
     index_t index;
   } candidate_t;
 
+  localparam int unsigned ORDER_BITS = KEY_BITS + 1;
+
+  typedef logic [ORDER_BITS-1:0] order_t;
+
+  // Compare in a balanced tree of bit pairs
+  // Each pair passes on greater and equal flags, with the upper bit first.
+  // Written as a plain > the comparison goes through an adder and a carry
+  // network of about twice the gates, which ABC then spends long undoing.
+  function automatic logic greater(order_t first, order_t second);
+    order_t above;
+    order_t equal;
+    above = first & ~second;
+    equal = ~(first ^ second);
+    for (int unsigned span = 1; span < ORDER_BITS; span = 2 * span) begin
+      for (int unsigned low = 0; low + span < ORDER_BITS; low = low + 2 * span) begin
+        above[low] = above[low+span] || (equal[low+span] && above[low]);
+        equal[low] = equal[low+span] && equal[low];
+      end
+    end
+    return above[0];
+  endfunction
+
   function automatic logic right_wins(rank_t left, rank_t right);
     if (!right.found) begin
       return 1'b0;
@@ -60,7 +82,7 @@ module pbm_tournament #(
     if (!left.found) begin
       return 1'b1;
     end
-    return {right.key, right.ahead} > {left.key, left.ahead};
+    return greater({right.key, right.ahead}, {left.key, left.ahead});
   endfunction
 
   // Stage control
