@@ -54,8 +54,9 @@ build replaces ``pbm_ram_1r1w`` with a version tiled from
        tail lists, the tail slot free list, and the per-queue committed and
        departed counts behind ``QUEUE_OCCUPANCY``.
    * - ``pbm_tail_writer``
-     - ``pbm_tail_queue_state``, ``pbm_tail_picks`` (two ``pbm_find_first``),
-       ``pbm_tail_decision``, ``pbm_tail_page_requests``, ``pbm_write_table``,
+     - ``pbm_tail_queue_state`` (four ``pbm_tail_counter``, 512
+       ``pbm_tail_queue_flags``, ``pbm_tail_queue_reads``),
+       ``pbm_tail_picks`` (two ``pbm_find_first``), ``pbm_tail_decision``, ``pbm_tail_page_requests``, ``pbm_write_table``,
        ``pbm_tail_reader``, ``pbm_write_buffer``, ``pbm_append_buffer``
      - Per-queue tail counts and credit, the writeback and transfer picks,
        the grant decisions, the page requests, the DRAM write records, the
@@ -407,11 +408,33 @@ copies that are written together.
      - tail_writer
      - 512 x 23
      - 1 write, 1 read (decision pipeline)
-   * - Per-queue unwritten count, credit, unacknowledged count, flags and
-       ready bits (flops)
+   * - Committed cell counts, three copies
      - tail_writer
-     - 512 x 36
-     - 1 commit, 1 pick, 1 transfer and 1 decision update per cycle
+     - 3 x 512 x 13
+     - 1 write to all copies (commit). 1 read per copy: commit update, pick
+       update, transfer size.
+   * - Picked cell counts, two copies
+     - tail_writer
+     - 2 x 512 x 13
+     - 1 write to both (pick or failed pick). 1 read per copy: that update,
+       transfer size.
+   * - Transferred and spent cell counts, two copies
+     - tail_writer
+     - 2 x 512 x 26
+     - 1 write to both (transfer). 1 read per copy: pick update, transfer
+       size.
+   * - Granted credit, two copies
+     - tail_writer
+     - 2 x 512 x 13
+     - 1 write to both (credit grant). 1 read per copy: that update,
+       transfer size.
+   * - Per-queue short count, credit-positive bit, unacknowledged count,
+       acknowledged and grantless-busy flags, ready bits and the known bits
+       of the four counts (flops)
+     - tail_writer
+     - 512 x 20
+     - 1 commit, 1 pick or failed pick, 1 transfer and 1 decision update per
+       cycle, all read by the ready logic
    * - Write records, append ring entries, transfer and write jobs (flops)
      - tail_writer
      - 32 x 40, 64 x 43, 32 x 29, 8 x 21
@@ -526,6 +549,31 @@ forwards the value written in the previous cycle, because a RAM read in the
 cycle of a write to the same word returns the old word. Free lists start from
 a never-used counter, so no RAM content is assumed after reset.
 
+The tail writer's unwritten count and credit can change in four events of
+different queues in one cycle: a commit, a pick or failed pick, a transfer
+and a credit grant. Commits and transfers each come in most cycles at line
+rate, so a single RAM write port would fall behind. Each value is therefore
+split into counters with one writer each, all in cells. The unwritten count
+is the committed count less the picked and transferred counts, and the credit
+is the granted count less the spent count. A failed pick lowers the picked
+count by b. No pick goes in the cycle of a failed append, so the two share a
+writer. Counting in cells keeps the counts apart from the block size, which a
+mode change sets one cycle ahead of its clear. Each counter writes one cycle
+after its event and keeps a copy for each read. A counter reads as zero until
+its queue is written after a flush or a clear, which its known bit records.
+
+The ready logic needs, for every queue in every cycle, whether the unwritten
+count is zero or a full block, and whether credit is positive. Flops hold the
+unwritten count up to one block (the short count) and the credit-positive
+bit. A commit or a failed pick only raises the short count, and a credit
+grant only sets the bit, so they need no read. A pick reads its queue's
+counts and sets the short count from them one cycle later. A transfer takes
+its counts from its own size read and adds the commits and failed picks that
+came since. The ready bits and the writeback read take a pick or transfer of
+the last cycle from its result, so they show the same values as counts kept
+in flops would, in the same cycle. The unacknowledged count, the acknowledged
+flag and the grantless-busy flag stay in flops.
+
 Pipelines
 ---------
 
@@ -558,10 +606,16 @@ then slots from the banked free FIFO, through a prefetch of four.
 round-robin find-first over 512 ready bits, in 16 groups of 32. Stage one
 finds the first request at or after each group's pointer. Stage two picks the
 first group at or after the group pointer, skipping the group picked in the
-previous cycle. In the third cycle the picked queue's counters are
-registered, and in the fourth the pick is checked against events of the same
-queue in the last cycle and goes ahead or is dropped. A dropped queue stays
-ready and comes round again.
+previous cycle. A writeback pick reads the queue's short count and
+credit-positive bit in the third cycle, and in the fourth it is checked
+against events of the same queue in the last cycle and goes ahead or is
+dropped. A transfer pick reads the counter RAMs in the third cycle, is sized
+in the fourth, and in the fifth is checked against picks of the same queue in
+the last two cycles and transfers and credit grants in the last one. A
+transfer or credit grant of the queue in the third cycle reaches the RAMs a
+cycle late, so the size read takes it from the queue state's flops, and a
+queue can transfer every two cycles. A dropped queue stays ready and comes
+round again.
 
 .. list-table::
    :header-rows: 1
@@ -570,18 +624,20 @@ ready and comes round again.
    * - Pipeline
      - Stages
    * - Writeback pick
-     - ready bits, group stage, select stage, counter read. A pick that goes
+     - ready bits, group stage, select stage, flag read. A pick that goes
        ahead takes a write record and b entries of the copy buffer, lowers
-       the unwritten count by b and queues an ``APPEND`` page request. At
-       most four picked blocks wait for their first pop. In the lookahead
-       modes, while a transfer or claim read is outstanding or a transfer is
-       being sized, none may wait, or one above ``HIGH_WATERMARK``, so
-       transfers are not queued behind writeback. Low-latency mode moves
-       cells to the head ahead of grants in most cycles and keeps the four.
+       the unwritten count by b and queues an ``APPEND`` page request. No
+       pick goes in the cycle of a failed append, which starts a 16-cycle
+       back-off. At most four picked blocks wait for their first pop. In the
+       lookahead modes, while a transfer or claim read is outstanding or a
+       transfer is about to go, none may wait, or one above
+       ``HIGH_WATERMARK``, so transfers are not queued behind writeback.
+       Low-latency mode moves cells to the head ahead of grants in most
+       cycles and keeps the four.
    * - Transfer pick
-     - ready bits, group stage, select stage, sizing. The size is the credit,
-       limited by the unwritten count and by the append ring's free entries
-       less 16 kept for a claimed block.
+     - ready bits, group stage, select stage, counter read, sizing. The size
+       is the credit, limited by the unwritten count and by the append ring's
+       free entries less 16 kept for a claimed block.
    * - Decision
      - select, then decide. Select takes a replayed operation, else a grant
        from the 8-entry grant FIFO, else the head write record's retirement,

@@ -34,6 +34,9 @@ rtl/pbm_regs.sv
 rtl/pbm_replenish.sv
 rtl/pbm_tail_lists.sv
 rtl/pbm_tail_picks.sv
+rtl/pbm_tail_counter.sv
+rtl/pbm_tail_queue_flags.sv
+rtl/pbm_tail_queue_reads.sv
 rtl/pbm_tail_queue_state.sv
 rtl/pbm_tail_decision.sv
 rtl/pbm_tail_page_requests.sv

@@ -5,7 +5,7 @@
 module pbm_tail_picks
   import pbm_pkg::*;
 #(
-    parameter int unsigned CREDIT_BITS = SLOT_COUNT_BITS + 1,
+    parameter int unsigned CREDIT_BITS = SLOT_COUNT_BITS,
     parameter int unsigned RING_ENTRIES = 64,
     parameter int unsigned BACKOFF_CYCLES = 16,
     parameter int unsigned WRITE_AHEAD = 4,
@@ -98,19 +98,21 @@ module pbm_tail_picks
   // Transfer picks
   logic transfer_pick_valid;
   queue_t transfer_pick_queue;
+  logic size_valid_q;
+  queue_t size_queue_q;
   credit_t transfer_cells;
   logic transfer_uses_credit;
-  logic transfer1_valid_q;
-  queue_t transfer1_queue_q;
-  ring_count_t transfer1_cells_q;
-  logic transfer1_credit_q;
+  logic transfer2_valid_q;
+  queue_t transfer2_queue_q;
+  ring_count_t transfer2_cells_q;
+  logic transfer2_credit_q;
   ring_count_t transfer_count;
   logic transfer_conflict;
   logic grantless_next;
   logic transfer_flushing;
   logic transfer_go;
 
-  // Same-queue events of the last cycle
+  // Same-queue events of the last two cycles
   logic last_pick_valid_q;
   queue_t last_pick_queue_q;
   logic last_transfer_valid_q;
@@ -119,6 +121,8 @@ module pbm_tail_picks
   queue_t last_credit_queue_q;
   logic last_grant_valid_q;
   queue_t last_grant_queue_q;
+  logic older_pick_valid_q;
+  queue_t older_pick_queue_q;
 
   function automatic logic flushing(queue_t target);
     return flush_i.active && flush_i.queue == target;
@@ -143,7 +147,7 @@ module pbm_tail_picks
   // the other pipelines now. A dropped queue stays ready and comes round
   // again.
   assign pick_conflict = (decide_valid_i && decide_queue_i == pick1_queue_q)
-      || (transfer1_valid_q && transfer1_queue_q == pick1_queue_q)
+      || (transfer2_valid_q && transfer2_queue_q == pick1_queue_q)
       || (last_pick_valid_q && last_pick_queue_q == pick1_queue_q)
       || (last_transfer_valid_q && last_transfer_queue_q == pick1_queue_q)
       || (last_credit_valid_q && last_credit_queue_q == pick1_queue_q);
@@ -160,7 +164,7 @@ module pbm_tail_picks
   // to the head without a grant in almost every cycle, and held writeback
   // then let a hot spot overflow the tail.
   assign transfer_waiting = !grantless_i
-      && (cell_reads_q != '0 || (transfer1_valid_q && transfer1_cells_q != '0));
+      && (cell_reads_q != '0 || (transfer2_valid_q && transfer2_cells_q != '0));
 
   always_comb begin
     ahead_limit = ahead_t'(WRITE_AHEAD);
@@ -171,9 +175,10 @@ module pbm_tail_picks
 
   // Writeback runs at most WRITE_AHEAD blocks ahead of its pops, so the
   // ordered read queue never holds more than a few blocks of writeback in
-  // front of a transfer.
+  // front of a transfer. A failed append starts the back-off at once, which
+  // also keeps a pick and a failed pick out of one cycle.
   assign pick_room = table_ready_i && request_ready_i && ahead_q < ahead_limit
-      && backoff_q == '0 && !writes_stopped_i;
+      && backoff_q == '0 && !append_fail_i && !writes_stopped_i;
   assign pick_go = pick1_valid_q && pick1_full_q && pick1_credit_q && !pick_conflict
       && !pick_flushing && writeback_active_i && pick_room && !clear_i;
 
@@ -190,12 +195,12 @@ module pbm_tail_picks
       .pick_index_o(transfer_pick_queue)
   );
 
-  // Size the transfer from the counters
+  // Size the transfer from the counters read one cycle earlier
   // Credit moves as many cells as it covers. A low-latency queue with
   // nothing in DRAM, a short head and granted cells not yet requested below
   // the head target moves up to one block without credit.
   always_comb begin
-    transfer_uses_credit = !transfer_read_credit_i[CREDIT_BITS-1] && transfer_read_credit_i != '0;
+    transfer_uses_credit = transfer_read_credit_i != '0;
     transfer_cells = '0;
     if (transfer_uses_credit) begin
       transfer_cells = transfer_read_credit_i;
@@ -203,7 +208,7 @@ module pbm_tail_picks
         transfer_cells = credit_t'(transfer_read_unwritten_i);
       end
     end else if (grantless_i && !transfer_read_dram_i && !transfer_read_busy_i
-                 && head_short_i[transfer_pick_queue] && below_target_i[transfer_pick_queue]) begin
+                 && head_short_i[size_queue_q] && below_target_i[size_queue_q]) begin
       transfer_cells = credit_t'(block_cells_i);
       if (transfer_read_unwritten_i < slot_count_t'(block_cells_i)) begin
         transfer_cells = credit_t'(transfer_read_unwritten_i);
@@ -213,19 +218,26 @@ module pbm_tail_picks
 
   // Keep room in the append ring for one claimed block, so transfers never
   // lock grants out of it.
-  assign transfer_count = (transfer1_cells_q > ring_available_i) ? ring_available_i : transfer1_cells_q;
-  // The size read missed a grant of the last cycle, which may have taken the
-  // queue to the head target, so a grantless transfer then waits. The
-  // replenisher drops a grant that meets a grantless transfer about to go.
-  assign grantless_next = transfer1_valid_q && !transfer1_credit_q && transfer1_cells_q != '0;
-  assign transfer_conflict = (last_pick_valid_q && last_pick_queue_q == transfer1_queue_q)
-      || (last_transfer_valid_q && last_transfer_queue_q == transfer1_queue_q)
-      || (last_credit_valid_q && last_credit_queue_q == transfer1_queue_q)
-      || (grantless_next && last_grant_valid_q && last_grant_queue_q == transfer1_queue_q);
-  assign transfer_flushing = flushing(transfer1_queue_q);
+  assign transfer_count = (transfer2_cells_q > ring_available_i) ? ring_available_i : transfer2_cells_q;
+
+  // Check the transfer against the counters read two cycles earlier
+  // The read misses picks of both cycles and transfers and credit grants of
+  // the last one, so the transfer is dropped on those. The queue state takes
+  // a transfer or grant of the cycle of the address from its flops. The head
+  // flags were sampled one cycle earlier, and missed a grant of that cycle,
+  // which may have taken the queue to the head target, so a grantless
+  // transfer then waits. The replenisher drops a grant that meets a
+  // grantless transfer about to go.
+  assign grantless_next = transfer2_valid_q && !transfer2_credit_q && transfer2_cells_q != '0;
+  assign transfer_conflict = (last_pick_valid_q && last_pick_queue_q == transfer2_queue_q)
+      || (older_pick_valid_q && older_pick_queue_q == transfer2_queue_q)
+      || (last_transfer_valid_q && last_transfer_queue_q == transfer2_queue_q)
+      || (last_credit_valid_q && last_credit_queue_q == transfer2_queue_q)
+      || (grantless_next && last_grant_valid_q && last_grant_queue_q == transfer2_queue_q);
+  assign transfer_flushing = flushing(transfer2_queue_q);
 
   // Transfers wait while a grant is decided or replayed
-  assign transfer_go = transfer1_valid_q && transfer1_cells_q != '0 && ring_available_i != '0
+  assign transfer_go = transfer2_valid_q && transfer2_cells_q != '0 && ring_available_i != '0
       && !transfer_conflict
       && !transfer_flushing && !grant_deciding_i && cell_job_ready_i && !clear_i;
 
@@ -236,10 +248,12 @@ module pbm_tail_picks
       pick1_queue_q         <= '0;
       pick1_full_q          <= 1'b0;
       pick1_credit_q        <= 1'b0;
-      transfer1_valid_q     <= 1'b0;
-      transfer1_queue_q     <= '0;
-      transfer1_cells_q     <= '0;
-      transfer1_credit_q    <= 1'b0;
+      size_valid_q          <= 1'b0;
+      size_queue_q          <= '0;
+      transfer2_valid_q     <= 1'b0;
+      transfer2_queue_q     <= '0;
+      transfer2_cells_q     <= '0;
+      transfer2_credit_q    <= 1'b0;
       last_pick_valid_q     <= 1'b0;
       last_pick_queue_q     <= '0;
       last_transfer_valid_q <= 1'b0;
@@ -248,6 +262,8 @@ module pbm_tail_picks
       last_credit_queue_q   <= '0;
       last_grant_valid_q    <= 1'b0;
       last_grant_queue_q    <= '0;
+      older_pick_valid_q    <= 1'b0;
+      older_pick_queue_q    <= '0;
       backoff_q             <= '0;
       ahead_q               <= '0;
       cell_reads_q          <= '0;
@@ -255,20 +271,24 @@ module pbm_tail_picks
       pick1_valid_q <= writeback_pick_valid && !clear_i;
       pick1_queue_q <= writeback_pick_queue;
       pick1_full_q <= writeback_read_unwritten_i >= slot_count_t'(block_cells_i);
-      pick1_credit_q <= writeback_read_credit_i[CREDIT_BITS-1] || writeback_read_credit_i == '0;
-      transfer1_valid_q <= transfer_pick_valid && !clear_i;
-      transfer1_queue_q <= transfer_pick_queue;
-      transfer1_cells_q     <= (transfer_cells > credit_t'(RING_ENTRIES))
+      pick1_credit_q <= writeback_read_credit_i == '0;
+      size_valid_q <= transfer_pick_valid && !clear_i;
+      size_queue_q <= transfer_pick_queue;
+      transfer2_valid_q <= size_valid_q && !clear_i;
+      transfer2_queue_q <= size_queue_q;
+      transfer2_cells_q     <= (transfer_cells > credit_t'(RING_ENTRIES))
           ? ring_count_t'(RING_ENTRIES) : ring_count_t'(transfer_cells);
-      transfer1_credit_q <= transfer_uses_credit;
+      transfer2_credit_q <= transfer_uses_credit;
       last_pick_valid_q <= pick_go;
       last_pick_queue_q <= pick1_queue_q;
       last_transfer_valid_q <= transfer_go;
-      last_transfer_queue_q <= transfer1_queue_q;
+      last_transfer_queue_q <= transfer2_queue_q;
       last_credit_valid_q <= credit_valid_i;
       last_credit_queue_q <= decide_queue_i;
       last_grant_valid_q <= grant_valid_i;
       last_grant_queue_q <= grant_queue_i;
+      older_pick_valid_q <= last_pick_valid_q;
+      older_pick_queue_q <= last_pick_queue_q;
       if (clear_i) begin
         ahead_q      <= '0;
         cell_reads_q <= '0;
@@ -293,15 +313,16 @@ module pbm_tail_picks
   assign pick_go_o = pick_go;
   assign pick_queue_o = pick1_queue_q;
   assign transfer_go_o = transfer_go;
-  assign transfer_queue_o = transfer1_queue_q;
+  assign transfer_queue_o = transfer2_queue_q;
   assign transfer_count_o = transfer_count;
-  assign transfer_credit_o = transfer1_credit_q;
+  assign transfer_credit_o = transfer2_credit_q;
   assign grantless_next_o = grantless_next;
   assign release_wait_o = transfer_waiting && !above_high_i;
 
   assign match_o = (pick1_valid_q && pick1_queue_q == flush_i.queue)
-      || (transfer1_valid_q && transfer1_queue_q == flush_i.queue);
-  assign idle_o = !pick1_valid_q && !transfer1_valid_q && !writeback_pick_valid
+      || (size_valid_q && size_queue_q == flush_i.queue)
+      || (transfer2_valid_q && transfer2_queue_q == flush_i.queue);
+  assign idle_o = !pick1_valid_q && !size_valid_q && !transfer2_valid_q && !writeback_pick_valid
       && !transfer_pick_valid;
 
   // Assertions
@@ -309,6 +330,6 @@ module pbm_tail_picks
   `PBM_ASSERT(cell_reads_range_a, cell_reads_q <= ring_count_t'(RING_ENTRIES))
   `PBM_ASSERT_NEVER(cell_reads_underflow_a, cell_data_valid_i && cell_reads_q == '0)
   `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start_i) + ahead_t'(append_fail_i))
-  `PBM_COVER(grantless_c, transfer_go && !transfer1_credit_q)
+  `PBM_COVER(grantless_c, transfer_go && !transfer2_credit_q)
 
 endmodule

@@ -77,7 +77,7 @@ module pbm_tail_writer
   localparam int unsigned WRITE_AHEAD = 4;
   // Credit exists only while a queue has nothing in DRAM, so it never
   // exceeds the queue's tail cells plus one grant.
-  localparam int unsigned CREDIT_BITS = SLOT_COUNT_BITS + 1;
+  localparam int unsigned CREDIT_BITS = SLOT_COUNT_BITS;
   localparam int unsigned UNACKED_BITS = 6;
 
   localparam int unsigned RING_BITS = $clog2(RING_ENTRIES);
