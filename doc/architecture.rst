@@ -56,8 +56,9 @@ build replaces ``pbm_ram_1r1w`` with a version tiled from
    * - ``pbm_tail_writer``
      - ``pbm_tail_queue_state`` (four ``pbm_tail_counter``, 512
        ``pbm_tail_queue_flags``, ``pbm_tail_queue_reads``),
-       ``pbm_tail_picks`` (two ``pbm_find_first``), ``pbm_tail_decision``, ``pbm_tail_page_requests``, ``pbm_write_table``,
-       ``pbm_tail_reader``, ``pbm_write_buffer``, ``pbm_append_buffer``
+       ``pbm_tail_picks`` (two ``pbm_find_first``), ``pbm_tail_decision``,
+       ``pbm_tail_page_requests``, ``pbm_write_table``, ``pbm_tail_reader``,
+       ``pbm_write_buffer``, ``pbm_append_buffer``
      - Per-queue tail counts and credit, the writeback and transfer picks,
        the grant decisions, the page requests, the DRAM write records, the
        tail reads, the copies of blocks being written, and the ordered

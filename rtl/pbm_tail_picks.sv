@@ -32,8 +32,8 @@ module pbm_tail_picks
     input queue_t grant_queue_i,
 
     output queue_t      writeback_read_queue_o,
-    input  slot_count_t writeback_read_unwritten_i,
-    input  credit_t     writeback_read_credit_i,
+    input  logic        writeback_read_full_i,
+    input  logic        writeback_read_free_i,
     output queue_t      transfer_read_queue_o,
     input  slot_count_t transfer_read_unwritten_i,
     input  credit_t     transfer_read_credit_i,
@@ -83,8 +83,6 @@ module pbm_tail_picks
   queue_t writeback_pick_queue;
   logic pick1_valid_q;
   queue_t pick1_queue_q;
-  logic pick1_full_q;
-  logic pick1_credit_q;
   logic pick_conflict;
   logic pick_flushing;
   logic pick_room;
@@ -179,7 +177,7 @@ module pbm_tail_picks
   // also keeps a pick and a failed pick out of one cycle.
   assign pick_room = table_ready_i && request_ready_i && ahead_q < ahead_limit
       && backoff_q == '0 && !append_fail_i && !writes_stopped_i;
-  assign pick_go = pick1_valid_q && pick1_full_q && pick1_credit_q && !pick_conflict
+  assign pick_go = pick1_valid_q && writeback_read_full_i && writeback_read_free_i && !pick_conflict
       && !pick_flushing && writeback_active_i && pick_room && !clear_i;
 
   // Transfer pick
@@ -246,8 +244,6 @@ module pbm_tail_picks
     if (!rst_ni) begin
       pick1_valid_q         <= 1'b0;
       pick1_queue_q         <= '0;
-      pick1_full_q          <= 1'b0;
-      pick1_credit_q        <= 1'b0;
       size_valid_q          <= 1'b0;
       size_queue_q          <= '0;
       transfer2_valid_q     <= 1'b0;
@@ -270,8 +266,6 @@ module pbm_tail_picks
     end else begin
       pick1_valid_q <= writeback_pick_valid && !clear_i;
       pick1_queue_q <= writeback_pick_queue;
-      pick1_full_q <= writeback_read_unwritten_i >= slot_count_t'(block_cells_i);
-      pick1_credit_q <= writeback_read_credit_i == '0;
       size_valid_q <= transfer_pick_valid && !clear_i;
       size_queue_q <= transfer_pick_queue;
       transfer2_valid_q <= size_valid_q && !clear_i;

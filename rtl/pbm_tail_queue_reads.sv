@@ -8,6 +8,8 @@ module pbm_tail_queue_reads
     input logic clk_i,
     input logic rst_ni,
 
+    input block_cells_t block_cells_i,
+
     input block_cells_t                  short_i   [MAX_QUEUES],
     input logic         [MAX_QUEUES-1:0] positive_i,
     input logic         [MAX_QUEUES-1:0] acked_i,
@@ -25,6 +27,8 @@ module pbm_tail_queue_reads
     input  queue_t       writeback_queue_i,
     output block_cells_t writeback_short_o,
     output logic         writeback_positive_o,
+    output logic         writeback_full_o,
+    output logic         writeback_free_o,
 
     input  queue_t transfer_queue_i,
     output logic   transfer_dram_o,
@@ -73,6 +77,25 @@ module pbm_tail_queue_reads
       writeback_positive_o = moved_positive_i;
     end
   end
+
+  // Register the writeback read
+  // The pick checks it in the next cycle. Registered here, the count read
+  // and the pick update's arithmetic stay inside the queue state.
+  logic writeback_full_q;
+  logic writeback_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writeback_full_q <= 1'b0;
+      writeback_free_q <= 1'b0;
+    end else begin
+      writeback_full_q <= writeback_short_o >= block_cells_i;
+      writeback_free_q <= !writeback_positive_o;
+    end
+  end
+
+  assign writeback_full_o = writeback_full_q;
+  assign writeback_free_o = writeback_free_q;
 
   // Transfer read
   pbm_mux #(

@@ -52,9 +52,9 @@ module pbm_tail_queue_state
     input logic   detach_valid_i,
     input queue_t detach_queue_i,
 
-    input  queue_t      writeback_read_queue_i,
-    output slot_count_t writeback_read_unwritten_o,
-    output credit_t     writeback_read_credit_o,
+    input  queue_t writeback_read_queue_i,
+    output logic   writeback_read_full_o,
+    output logic   writeback_read_free_o,
 
     input  queue_t      transfer_read_queue_i,
     output slot_count_t transfer_read_unwritten_o,
@@ -486,14 +486,14 @@ module pbm_tail_queue_state
   end
 
   // Flag reads
-  // The pick tests only for a full block and for no credit, so the writeback
-  // read shows the short count and the credit-positive bit.
+  // A writeback pick needs only a full block and no credit from its read.
   block_cells_t writeback_short;
   logic writeback_positive;
 
   pbm_tail_queue_reads u_reads (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .block_cells_i       (block_q),
       .short_i             (short_count),
       .positive_i          (credit_positive),
       .acked_i             (acked),
@@ -509,6 +509,8 @@ module pbm_tail_queue_state
       .writeback_queue_i   (writeback_read_queue_i),
       .writeback_short_o   (writeback_short),
       .writeback_positive_o(writeback_positive),
+      .writeback_full_o    (writeback_read_full_o),
+      .writeback_free_o    (writeback_read_free_o),
       .transfer_queue_i    (read_queue_q),
       .transfer_dram_o     (transfer_read_dram_o),
       .transfer_busy_o     (transfer_read_busy_o),
@@ -517,8 +519,6 @@ module pbm_tail_queue_state
       .decision_unacked_o  (decision_read_unacked_o)
   );
 
-  assign writeback_read_unwritten_o = slot_count_t'(writeback_short);
-  assign writeback_read_credit_o = credit_t'(writeback_positive);
   assign transfer_read_unwritten_o = size_unwritten;
   assign transfer_read_credit_o = size_credit;
 
