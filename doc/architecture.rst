@@ -328,7 +328,10 @@ a message is valid.
      - level, level, pulse
      - The active configuration, the hold that keeps TREADY and
        ``deq_ready_o`` low during a mode change, and the one-cycle clear of
-       every per-queue value.
+       every per-queue value. The mode settings change one cycle ahead of
+       the clear, so a unit may take them one cycle late: the replenisher
+       and the memory port keep such a copy, which keeps the fan-out of the
+       configuration flops off their paths.
 
 Unit timing
 -----------

@@ -86,12 +86,25 @@ module pbm_replenish
   endfunction
 
   // Configuration
+  // The mode settings change only in a mode change, one cycle ahead of the
+  // clear, while no request, commit or grantless transfer arrives. A copy one
+  // cycle late therefore holds the new settings from the cycle after the
+  // clear, and every state change in the clear's own cycle is a zero that no
+  // setting steers. The copy keeps the fan-out of the configuration flops
+  // off the decision path, which starts at the policy. It loads in every
+  // cycle, reset included, so it holds cfg_i from the first clock edge of a
+  // reset and needs no reset value of its own.
+  mode_cfg_t mode_cfg_q;
   logic ecqf;
   block_cells_t block;
   block_cells_t block_mask;
 
-  assign ecqf = cfg_i.mode_cfg.policy == POLICY_ECQF;
-  assign block = cfg_i.mode_cfg.block_cells;
+  always_ff @(posedge clk_i) begin
+    mode_cfg_q <= cfg_i.mode_cfg;
+  end
+
+  assign ecqf = mode_cfg_q.policy == POLICY_ECQF;
+  assign block = mode_cfg_q.block_cells;
   assign block_mask = block - 1'b1;
 
   // Flush mask
@@ -110,7 +123,7 @@ module pbm_replenish
   logic lap_q;
   logic event_lap;
 
-  assign event_phantom = request_i.queue == participant_t'(cfg_i.mode_cfg.num_queues);
+  assign event_phantom = request_i.queue == participant_t'(mode_cfg_q.num_queues);
   assign event_participant = event_phantom ? PHANTOM : request_i.queue;
   assign event_counted = request_valid_i && (ecqf || !event_phantom) && !clear_i;
 
@@ -438,7 +451,7 @@ module pbm_replenish
   tree_key_t leaf_key[PARTICIPANTS];
   deficit_t deficit_floor;
 
-  assign deficit_floor = -deficit_t'(cfg_i.mode_cfg.head_target);
+  assign deficit_floor = -deficit_t'(mode_cfg_q.head_target);
 
   for (genvar index = 0; index < MAX_QUEUES; index++) begin : g_below_target
     if (index < SUBTREE_QUEUES) begin : g_subtree
@@ -734,12 +747,15 @@ module pbm_replenish
   `PBM_ASSERT_KNOWN(commit_valid_known_a, commit_valid_i)
   `PBM_ASSERT_KNOWN(grant_valid_known_a, grant_valid_o)
   `PBM_ASSERT(block_power_a, ((block & block_mask) == '0) && (block != '0))
+  `PBM_ASSERT(
+      settings_steady_a,
+      (mode_cfg_q != cfg_i.mode_cfg) |-> !request_valid_i && !commit_valid_i && !grantless_valid_i)
   `PBM_ASSERT(participant_range_a,
-              request_valid_i |-> (request_i.queue <= participant_t'(cfg_i.mode_cfg.num_queues)))
+              request_valid_i |-> (request_i.queue <= participant_t'(mode_cfg_q.num_queues)))
   `PBM_ASSERT(
       slot_sequence_a,
       request_valid_i && newest_seen_q && !clear_i |-> (request_i.slot == newest_slot_q + 1'b1))
-  `PBM_ASSERT(subtree_fits_a, !ecqf |-> (cfg_i.mode_cfg.num_queues <= 10'(SUBTREE_QUEUES)))
+  `PBM_ASSERT(subtree_fits_a, !ecqf |-> (mode_cfg_q.num_queues <= 10'(SUBTREE_QUEUES)))
   `PBM_ASSERT(lookahead_loop_fits_a, ecqf |-> (block >= block_cells_t'(TREE_STAGES + 2)))
   `PBM_ASSERT(low_latency_loop_fits_a, !ecqf |-> (block >= block_cells_t'(SUBTREE_STAGES + 1)))
   `PBM_ASSERT_NEVER(decision_lost_a, period_end && due_q)

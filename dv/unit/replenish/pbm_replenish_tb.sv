@@ -660,7 +660,10 @@ module pbm_replenish_tb
         end else if (apply_now && (int'(grant_queue) != chosen_queue)) begin
           check($sformatf("grant of queue %0d, expected %0d", grant_queue, chosen_queue), 1'b0);
         end
-        for (int q = 0; q < MAX_QUEUES; q++) begin
+        // The unit takes its mode settings a cycle late, so in the clear that
+        // switches the mode here it still shows the bits of the old mode. In
+        // the block the settings change a cycle ahead of the clear.
+        for (int q = 0; q < MAX_QUEUES && !clear; q++) begin
           if (below_target[q] != ((q < queues) && ((-deficit[q]) < head_target))) begin
             check($sformatf("below-target bit of queue %0d", q), 1'b0);
           end
