@@ -74,7 +74,7 @@ says so.
      - A mode write needs the block idle and no cell or request offered in
        that cycle. An accepted switch holds TREADY and ``deq_ready_o`` low
        while every per-queue value is cleared.
-     - ``replenish_mode_switch``, ``top_mode_change_after_credit``, ``top_mode_write_with_offers``, ``top_mode_write_refused_while_busy``, ``top_mode_change_lookahead``, ``top_mode_change_all_transitions_light_mode2``, ``top_mode_change_all_transitions``: passing
+     - ``replenish_mode_switch``, ``top_mode_change_after_credit``, ``top_mode_write_with_offers``, ``top_mode_change_lookahead``, ``top_mode_change_all_transitions_light_mode2``, ``top_mode_change_all_transitions``: passing. ``top_mode_write_refused_while_busy``: no hang, over L, failing (known issue)
    * - DR-7
      - A paused egress keeps granting (same root as DR-1).
      - missed target
@@ -262,11 +262,14 @@ The cases below were found while the design was built and tested.
        ahead of them. Writeback has only to keep pace with arrivals over
        time. Above ``HIGH_WATERMARK`` one picked block may still wait for the
        port, so writeback never stops there.
-     - ``top_reset_mid_traffic_mode0``, ``_mode2``,
-       ``top_reset_replayed_responses``, ``top_reset_random_point_mode0``,
-       ``top_dr2_read_transfer_phases_mode0`` and ``_mode1``,
+     - ``top_reset_mid_traffic_mode0``, ``top_reset_replayed_responses``,
+       ``top_reset_random_point_mode0``,
+       ``top_dr2_read_transfer_phases_mode0``: passing.
+       ``top_reset_mid_traffic_mode2``,
+       ``top_dr2_read_transfer_phases_mode1``,
        ``top_random_initial_state_mode1`` (seed ``myrtle``),
-       ``top_dr17_write_stalls_full_tail_mode1``: passing
+       ``top_dr17_write_stalls_full_tail_mode1``: no head miss before they
+       stop, over L, failing (known issue)
    * - DR-22
      - ``PAGE_LIMIT`` is 8 on a DRAM of 8 pages. The allocator keeps at most
        8 pages in use but takes new page numbers from a never-used counter
@@ -309,8 +312,9 @@ The cases below were found while the design was built and tested.
      - Such a queue is held back until the tail holds more cells than both
        ``HIGH_WATERMARK`` and Q(b-1). The partial-block term of the tail
        bound is already the larger of the two, so the bound is unchanged.
-     - ``top_tail_claims_every_queue_chased``: 9.7% claimed, 5.1% re-read,
-       259 cells dropped and 53 misses, failing (known issue).
+     - ``top_tail_claims_every_queue_chased``: passing, 1.99% of cells
+       claimed, claims sent from the copy buffer (DR-33), no cell dropped
+       and no miss.
        ``top_dr3_bresp_*_during_claimed_transfer``,
        ``top_claimed_transfer_bresp_offsets``, ``top_uc1_*``: passing
    * - DR-25
@@ -330,8 +334,9 @@ The cases below were found while the design was built and tested.
        memory model's ``max`` setting returns reads on the latest schedule.
      - ``replenish_mode2_tokens``, ``top_uc2_mode2_uniform``, ``_hot_spot``,
        ``top_back_to_back_mode2_max``, ``top_dr12_*``, ``top_dr15_*``,
-       ``top_dr16_*``: passing, every read at 128 cycles.
-       ``top_uc2_mode2_fill_drain``: 321 head misses, failing (known issue)
+       ``top_dr16_*``: passing, with reads at 128 cycles wherever the R
+       channel schedule allows. ``top_uc2_mode2_fill_drain``: 239 to 315
+       head misses by cycle 20,007, failing (known issue)
    * - DR-26
      - Every write used AWID 0, so a lost write response was matched to a
        later write and was found only when writes paused (cycle 2,724 for a
@@ -401,7 +406,7 @@ The cases below were found while the design was built and tested.
    * - DR-31
      - Mode 1 with the tail cell RAM split into halves by slot parity.
        Steering queue starts fills one half while the other has 200 slots
-       free, with 3,850 cells stored against a bound of 4,002.
+       free, with 3,850 cells stored against a bound of 3,894.
      - tail overflow
      - One pool of tail slots, so a cell's slot does not depend on its
        position in its queue.
@@ -429,4 +434,5 @@ The cases below were found while the design was built and tested.
      - Each written block stays in a 128-entry copy buffer from its pops to
        its write response. A claim sends the block from the copy buffer, and
        every tail slot is freed at its pop.
-     - ``top_tail_claims_every_queue_chased``: STATUS33
+     - ``top_tail_claims_every_queue_chased``: passing, 0 tail re-reads,
+       latency cover at most 137

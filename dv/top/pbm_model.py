@@ -70,10 +70,13 @@ class Mode:
         return self.block * CELL_BYTES
 
 
+# The head bounds and the tail bounds are the totals derived in the README,
+# "Bounds and delays" (tail: partial blocks, a waiting block and its intake,
+# cells covered by credit, and write-acceptance stalls).
 MODES = (
-    Mode(0, 512, 8, 64, 3800, 3800, 3714),
-    Mode(1, 256, 16, 32, 4064, 4064, 4002),
-    Mode(2, 64, 4, 128, 132, 3144, 3186),
+    Mode(0, 512, 8, 64, 3800, 3800, 3622),
+    Mode(1, 256, 16, 32, 4064, 4064, 3894),
+    Mode(2, 64, 4, 128, 132, 3144, 3102),
 )
 
 

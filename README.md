@@ -118,29 +118,31 @@ It proved all 201 partitions, outside CI.
 
 Each figure names the target that measured it. The use case 1 figures are the
 worst of the uniform, hot-spot and fill-then-drain runs (100,000 cycles at
-97.7% arrivals and departures after a fill, seed `aster`, memory latency and
-reordering random within the contract).
+97.7% arrivals and departures after a fill, seeds `aster`, `juniper` and
+`quince`, memory latency and reordering random within the contract) and of
+the `_max` run of each pattern (seed `aster`, every read as late as the
+contract allows, write acceptance at its stall limit).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Head misses, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
-| Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all six runs | `make test` (`top_uc1_*`) |
+| Head misses, use case 1, modes 0 and 1 | 0 | 0 in all 24 runs | `make test` (`top_uc1_*`) |
+| Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all 24 runs | `make test` (`top_uc1_*`) |
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
-| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision | 123 to 142 in the three mode 0 runs and 146 to 167 in the three mode 1 runs (other runs exceed L, see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
-| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,756 and 4,028 | `make test` (`top_uc1_*`) |
-| `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,714 and 4,002) | 3,679 and 3,945 | `make test` (`top_uc1_*`) |
-| Claimed and re-read cells, use case 1, modes 0 and 1 | re-reads within the tail read port's spare 2.3% | at most 0.41% of cells claimed and 0.27% re-read (the fill-then-drain runs), none in the uniform and hot-spot runs | `make test` (`top_uc1_*`, the `claimed` lines) |
-| Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all three runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
+| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision (`latency_cover_a`, in every top-level run) | at most 179 in the 12 mode 0 runs (122 to 149 but for the fill-then-drain `_max` run) and 133 to 167 in the 12 mode 1 runs; 13 runs of 10 other top-level tests exceed L (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
+| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,764 and 4,040 | `make test` (`top_uc1_*`) |
+| `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,622 and 3,894, which every top-level run checks) | 3,599 and 3,855 | `make test` (`top_uc1_*`) |
+| Claimed and re-read cells, use case 1, modes 0 and 1 | claims sent from the copy buffer, no second tail read | at most 0.46% of cells claimed (the fill-then-drain runs), none in the uniform and hot-spot runs, and 0 tail re-reads in every run; 1.99% claimed and 0 re-read in `top_tail_claims_every_queue_chased` | `make test` (`top_uc1_*`, `top_tail_claims_every_queue_chased`, the `claimed` lines) |
+| Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all 12 runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
 | Request-to-cell delay, use case 1, mode 2 | 136 cycles for every cell | every cell at 136 | `make test` (`top_uc1_mode2_*`) |
-| `HEAD_HIGH_WATER`, mode 2 | at most 3,144 (derived below) | 1,171 in use case 1, 3,003 in use case 2, 3,066 under output backpressure, 3,011 in the DR-12 run | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`, `top_dr12_*`) |
-| Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs (8,314 and 7,633 reads, every one returned 128 cycles after ARVALID, with write acceptance at its stall limit); the fill-then-drain run has 321 head misses (see Known issues) | `make test` (`top_uc2_mode2_*`) |
-| Request-to-cell delay, requests back to back for stretches of up to D cycles at 97.7% on average | every cell at its mode's fixed delay, no head miss | every cell at 3,804, 4,068 and 136 in modes 0, 1 and 2 (mode 2 with every read at 128 cycles); `HEAD_HIGH_WATER` 3,764, 4,048 and 3,009 | `make test` (`top_back_to_back_*`) |
-| Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.246 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
+| `HEAD_HIGH_WATER`, mode 2 | at most 3,144 (derived below) | 1,212 in use case 1, 2,967 in use case 2, 3,066 under output backpressure, 2,960 in the DR-12 run | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`, `top_dr12_*`) |
+| Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs of the seeds `birch`, `juniper` and `quince` (61.6% to 70.1% of about 8,250 reads in the uniform runs and 89.5% to 98.7% of about 7,800 in the hot-spot runs returned exactly 128 cycles after ARVALID, write acceptance at its stall limit); the fill-then-drain run has head misses with every seed (see Known issues) | `make test` (`top_uc2_mode2_*`) |
+| Request-to-cell delay, requests back to back for stretches of up to D cycles at 97.7% on average | every cell at its mode's fixed delay, no head miss, within L | every cell at 3,804 and 136 in modes 0 and 2 (mode 2 at the `max` read setting), no head miss, `HEAD_HIGH_WATER` 3,767 and 2,948, latency cover 190 in mode 0; mode 1 exceeds L (see Known issues) | `make test` (`top_back_to_back_*`) |
+| Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.2437 over the second half of the fill, where the arrivals need 0.2442 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
-| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 377,372 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
+| Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 422,950 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8 | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
-| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design not measured: the run did not finish within two hours (see Known issues). Six of the eight units on their own in the table below, each with +281.4 ps or more | `make synth`, with `SYNTH_TOP` |
+| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design +73.2 ps before placement, no failing endpoint, 672,445 standard cells and 1,727 register-file macros, 562,366 µm² in all (87,116 of it standard cells); the run took 43 min 28 s. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
 | Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 29 killed by their tests, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
 | CI wall time | under 30 minutes on 8 cores | 19 min 18 s for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 46 s, elab 108 s, mutants 1,036 s and tests 1,157 s, side by side), with 211 runs passing and 2 known failures | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
@@ -162,15 +164,21 @@ cells before buffering, and the register-file macros are listed apart.
 | `pbm_head_egress` | +281.4 ps | 186,612 | 21,938 | 624 (171,717) | `landing_valid_i` to the write address pins of cell RAM half 1, 15 levels, about 1,020 ps of it the buffer tree to 272 macros |
 | `pbm_mem_port` | +888.5 ps | 37,633 | 5,609 | 3 (826) | the registered block size through the last-beat check to `read_cmd_ready_o`, 17 levels |
 | `pbm_regs` | +543.8 ps | 5,393 | 804 | none | `pwrite_i` to `flush_queue_o`, 8 levels |
-| `pbm_replenish`, `pbm_tail_writer`, `pbm_top` | not finished or not run (see Known issues) | | | | |
+| `pbm_replenish` | **-873.5 ps** | 176,032 | 22,684 | 42 (11,558) | the policy bit of `cfg_i` through the winner select, the decision's deficit read and the over-target check to `grant_valid_o`, 41 levels |
+| `pbm_tail_writer` | +179.1 ps | 200,373 | 24,769 | 74 (20,364) | `cfg_i` through the write buffer and the writeback go to a known-bit flop of the picked counter, 38 levels |
+| `pbm_top` | +73.2 ps | 672,445 | 87,116 | 1,727 (475,250) | the replenisher's copy of the mode settings through the winner select, the decision's deficit read and the over-target check to an available count flop, 49 levels |
 | `pbm_head_lists` | +479.3 ps | 22,847 | 2,798 | 16 (4,403) | `link_data_i` to `pop_slot_o`, 12 levels |
+| `pbm_tail_queue_state` | +420.2 ps | 124,608 | 15,103 | 36 (9,907) | `decision_read_queue_i` to `decision_read_unacked_o`, 13 levels |
 | `pbm_leader_lists` | +318.9 ps | 42,680 | 5,960 | 42 (11,558) | `pop_key_i` to a key valid flop, 18 levels |
 | `pbm_ram_1r1w`, 4,096 x 1,040 | +824.2 ps | 27,972 | 3,560 | 544 (149,702) | `read_addr_i` through a 5-level buffer tree to the 544 macro address pins; the read mux to `read_data_o` has +1,199.8 ps |
 
 The units are listed first and then submodules. Every figure comes from
 `make synth SYNTH_TOP=NAME`, and the RAM row from `make synth
-SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"`. Every
-unit row is above the 250 ps aimed at before placement.
+SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"`.
+The `pbm_top` row comes from `make synth`. The full design and
+`pbm_tail_writer` are below the 250 ps aimed at before placement, and
+`pbm_replenish` fails on its own, where each port is given 750 ps outside
+the unit (see Known issues). The other rows are above it.
 
 ## Bounds and delays
 
@@ -352,20 +360,24 @@ Every item below is open. Each failing test stays in the suite, marked in its
 the `known failures` line without failing.
 
 - In mode 2, with deep backlogs drained one queue at a time at 97.7% and
-  every read returned 128 cycles after ARVALID (`top_uc2_mode2_fill_drain`,
-  seed `birch`), 321 requests see a head miss by cycle 20,007, where the run
-  stops at 200 failures. The first is queue 15 at cycle 10,390, 2 cycles
-  late, and delays reach 169 cycles. The read tokens are not the cause. A
-  probe of a copy of the design found that no read command waited for an
-  ID, and that tokens held back no decision before the first miss. From a
+  reads returned as late as the contract allows (`top_uc2_mode2_fill_drain`),
+  `HEAD_MISSES` rises between cycles 10,037 and 12,043 with each of the
+  seeds `birch`, `juniper` and `quince`, and reaches 315, 239 and 296 by
+  cycle 20,007, where the runs stop at 200 failures. The findings below
+  come from a probe of a copy of an earlier version of the design (seed
+  `birch`), whose first miss was queue 15 at cycle 10,390, 2 cycles late,
+  with delays up to 169 cycles. The read tokens are not the cause: no read
+  command waited for an ID, and tokens held back no decision before the
+  first miss. From a
   block decision to its read command took over 20 cycles for 1,651 of 1,720
   reads, and up to 76, where "Low-latency mode" budgets 11 cycles from
   grant to ARVALID, and egress
   refused head appends 4,477 times by cycle 20,000. The block reservations
   wait behind the head slot group refill and behind transferred cells in
   the append order, which a reservation made at allocation with an out of
-  order fill would remove. Before the memory model returned reads at 128
-  cycles, this run had one miss.
+  order fill would remove (tried, see the tail read item below: fewer misses
+  remained). Before the memory model returned reads at 128 cycles, this run
+  had one miss.
 - The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
   request-to-cell delay, and the head target covers the difference. The
   10 cycles from a grant to its read command were not shortened, and with
@@ -374,73 +386,74 @@ the `known failures` line without failing.
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
   DR-12, DR-15 and DR-16 runs.
-- The latency cover L = 208 is exceeded in runs that start with a backlog
-  of cells in the tail. The simulation-only checker `pbm_cover_checker`
-  counts, for every cell in modes 0 and 1, the advance cycles from the
-  request event that ended its grant's decision period, or from its commit
-  if that came after the grant, to the cycle in which egress can see the
-  cell. Every top-level run logs the largest figure, and the checker prints
-  the worst transferred cell, block cell and cell committed after its grant
-  step by step, with the simulation time of each step (`make test`, the
-  `latency cover:` lines). The use case 1 runs stay within L, as do
-  `top_dr2_read_transfer_phases_mode0` (182) and
-  `top_reset_mid_traffic_mode0` (177). These runs exceed it:
+- The latency cover L = 208 is exceeded in 13 runs of 10 top-level tests,
+  each marked as a known failure. The simulation-only checker
+  `pbm_cover_checker` counts, for every cell in modes 0 and 1, the advance
+  cycles from the request event that ended its grant's decision period, or
+  from its commit if that came after the grant, to the cycle in which egress
+  can see the cell. Its assertion `latency_cover_a` is compiled into every
+  top-level run and stops the run at the first cell over L, whose steps the
+  checker prints with the simulation time of each (`make test`, the
+  `latency cover:` lines). Passing runs log their largest figure: the use
+  case 1 runs stay within L (at most 179), as do
+  `top_back_to_back_mode0` (190), `top_reset_mid_traffic_mode0` (185),
+  `top_mode_change_all_transitions` (185), `top_reset_replayed_responses`
+  (169), `top_smoke_mode0_backpressure` (161),
+  `top_dr2_read_transfer_phases_mode0` (156) and
+  `top_tail_claims_every_queue_chased` (137). These runs exceed it:
 
-  | Run | Largest figure | Cells over L | Worst cell |
+  | Run | First cell over L | Advance cycles | Cycle |
   |---|---|---|---|
-  | `top_smoke_mode0_backpressure` | 378 | 84 | 372 from grant to head append |
-  | `top_registers_occupancy` | 1,190 | 710 | 1,184 from grant to head append |
-  | `top_reset_random_point_mode1` | 548 | 558 | 542 from grant to head append |
-  | `top_reset_mid_traffic_mode2` | 228 | 3 | 222 from grant to head append |
-  | `top_reset_replayed_responses` | 226 | 2 | 220 from grant to head append |
-  | `top_random_initial_state_mode0`, seeds `linden`, `myrtle`, `nettle` | 1,006, 1,138, 1,727 | 717, 911, 1,134 | 1,000, 1,132 and 1,721 from grant to head append |
-  | `top_random_initial_state_mode1`, seeds `linden`, `myrtle` | 1,738, 2,073 | 1,551, 1,697 | 1,732 and 2,067 from grant to head append |
-  | `top_dr2_read_transfer_phases_mode1` | 328 | 78 | 322 from grant to head append |
-  | `top_dr17_write_stalls_full_tail_mode1` | 3,177 | 5,636 | 3,171 from grant to head append |
-  | `top_tail_claims_every_queue_chased` | 3,807 | 11,171 | 3,801 from grant to head append |
-  | `top_mode_change_all_transitions` | 219 | 11 | block cell, 85 from grant to reservation and 127 from read command to landing |
-  | `top_back_to_back_mode0` | 273 | 14 | transferred cell |
-  | `top_back_to_back_mode1` | 1,079 | 1,918 | transferred cell |
-  | `top_credit_ahead_mode0` | 360 | 109 | 354 from grant to transfer |
+  | `top_back_to_back_mode1` | queue 231, cell 95 | 227 | 26,784 |
+  | `top_credit_ahead_mode0` | queue 467, cell 6 | 228 | 4,474 |
+  | `top_dr17_write_stalls_full_tail_mode1` | queue 211, cell 15 | 214 | 4,545 |
+  | `top_dr2_read_transfer_phases_mode1` | queue 216, cell 13 | 211 | 11,696 |
+  | `top_mode_write_refused_while_busy` | queue 403, cell 7 | 212 | 4,884 |
+  | `top_random_initial_state_mode0`, seeds `linden`, `myrtle`, `nettle` | queues 338, 485 and 184 | 218, 209, 213 | 3,602, 3,441, 3,533 |
+  | `top_random_initial_state_mode1`, seeds `linden`, `myrtle` | queues 140 and 49 | 212, 222 | 3,385, 3,459 |
+  | `top_registers_occupancy` | queue 483, cell 5 | 226 | 4,168 |
+  | `top_reset_mid_traffic_mode2` (the mode 0 run after its reset) | queue 132, cell 7 | 222 | 15,629 |
+  | `top_reset_random_point_mode1` | queue 169, cell 11 | 237 | 11,554 |
 
-  The figures are the design's. The checker counts request events only, so
-  cycles in which egress backpressure holds the line add nothing. It
-  restarts at a reset and at the clear of a mode change, so no grant carries
-  a decision from before either, and it stamps no phantom grant. In the
-  worst cells of `top_registers_occupancy` and
-  `top_smoke_mode0_backpressure` every clock cycle from grant to head append
-  was an advance cycle. `top_reset_mid_traffic_mode2` returns to mode 0 at
-  its reset, and its figure comes from the mode 0 run after the reset.
-
-  All runs but the mode change lose the time between a credit grant and the
-  head append of its cells. The tail read port reads one cell per cycle and
-  serves its jobs in order, and the head append stream carries one
-  transferred cell per cycle. While a queue has nothing in DRAM, each of its
-  cells reaches the head through both. After a fill that stays below
-  `HIGH_WATERMARK`, most cells are still in the tail when the requests
-  start, because writeback takes only full blocks, and none while the tail
-  is below `LAZY_THRESHOLD`. The fill is 1,000 cycles in
-  `top_registers_occupancy` and `top_random_initial_state_*`, and 2,000
-  cycles in `top_smoke_mode0_backpressure` and after the resets of the
-  reset runs. ECQF then grants one block for every b request events, one
-  cell per cycle, while the cells that keep arriving at 97.7% need the same
-  port. The port then reads in every cycle, and the transfers fall behind
-  their grants until the backlog has passed. The worst cell of
-  `top_registers_occupancy` (queue 304, cell 7) was committed 117 advance
-  cycles before its decision and reached the head 1,184 cycles after its
-  grant. In `top_smoke_mode0_backpressure` the wait ended before the first
-  request left the delay line, so egress backpressure could not yet hold
-  the line. The runs from a full tail wait at the same port, which
-  writeback and claim reads also use. In `top_mode_change_all_transitions`
-  the worst cell is a block cell of the mode 1 phase whose reservation
-  waited behind transferred cells in the append ring, 85 advance cycles
-  after its grant where `doc/architecture.rst` budgets 55.
-
-  None of these runs has a head miss except
-  `top_tail_claims_every_queue_chased` (see the claims item below). The
-  concurrent assertion `latency_cover_a` is compiled only with
-  `PBM_CHECK_LATENCY_COVER` defined, because every run in the table would
-  fail it. The head bound Q(b-1) + b + L is an argument, not a proof.
+  Every one of these cells was moved from the tail: it was committed
+  before its decision and granted 6 advance cycles after it, and lost the
+  rest between the grant and its head append. None of these runs has a
+  head miss or a tail overflow before it stops. Most start with a backlog
+  of cells in the tail: after a fill that stays below `HIGH_WATERMARK`,
+  most cells are still in the tail when the requests start, because
+  writeback takes only full blocks, and none while the tail is below
+  `LAZY_THRESHOLD`. ECQF then grants one block for every b request events
+  while the cells that keep arriving at 97.7% need the same tail read port,
+  and the transfers fall behind their grants until the backlog has passed.
+  The transfer pick is a round robin over the queues that can transfer,
+  not ordered by grant, and the tail read port serves its jobs in the order
+  they were queued (see the next item). `top_mode_write_refused_while_busy`
+  passed at 170 before the rewrite of the replenisher and the move of the
+  tail queue state into RAM counters, which makes a transfer go three cycles
+  after its pick instead of two; which of the two pushed it over L was not
+  isolated. The head bound Q(b-1) + b + L therefore rests on the traffic of
+  these runs, not on a proof.
+- The tail read port serves its jobs in the order they were queued. A
+  schedule by deadline (reads owed to a grant first, then cells committed
+  after their grant, then writeback and grantless transfers) was tried
+  twice and is not in the design, so `doc/architecture.rst` derives no
+  bound from it. The first try reserved and linked a transferred cell's
+  head slot as its append left the ring and wrote its data later through a
+  fill path, as a landing is written, so that a late tail read held up no
+  later append. The runs of the table above still went over L, at 211 to
+  240 advance cycles, and `pbm_append_buffer` on its own was timed at
+  -289.0 ps (`make synth SYNTH_TOP=pbm_append_buffer`). The second try
+  added four job queues, served as owed transfers, late transfers, then
+  the older of the grantless and write heads. It brought
+  `top_dr17_write_stalls_full_tail_mode1` to 147 and the back-to-back runs
+  of modes 0 and 1 to 143 and 147, within L, but it failed
+  `top_dr1_tready_pause_mode0` with 3,749 cells in the head against the
+  bound of 3,748. In its traces the worst cells lost their time before
+  their tail read was queued, 164 to 204 cycles from grant to append: the
+  transfer pick is a round robin over the queues that can transfer and is
+  not ordered by grant, and a transfer cut short by the free append ring
+  entries leaves its other cells to a later transfer. Neither wait has a
+  bound. Both tries were measured with `make test` on copies of the design.
 - M12 (the list flag of a flushed queue in `pbm_tail_lists`) is waived. It
   survives `top_flush_with_reads_in_flight`, `top_flush_racing_transfers`,
   `top_flush_during_write_burst` and `top_tail_write_timeout_then_flush`.
@@ -458,8 +471,21 @@ the `known failures` line without failing.
   read tracker's read-taken pulse) changes nothing that a port shows,
   because the pulse falls in the first cycle after reset, in mode 0, where
   the replenisher ignores it. The assertion `taken_after_command_a`, added
-  for the pulse, catches it. In the last `.ci/run`, `make mutants` ran the
-  29 rows with a test in 1,036 s alongside `make test`, and killed all 29.
+  for the pulse, catches it. M15, M25, M29, M32 and M37 left when their
+  lines went with the lookahead's count RAMs, the tail copy buffer and the
+  page free list's taken count, and M05, M09 and M38 left when the
+  tournament compare, the replenisher's deficit update and the tail queue
+  state were rewritten. M38 to M45 were drawn in their place, with the
+  drawing script seeded through a hash and told to skip lines that a row
+  already mutates, because `shuf` had drawn the same line for seeds that
+  share their first bytes. M42 (the flush match of the tail reader's issue
+  register, made true for any queue while an issue is in flight) has no
+  test that kills it: it survived `top_writeback_under_credit`,
+  `top_flush_hot_queue_mode1`, `top_dr14_flush_deep_backlog` and `_mode1`,
+  `top_flush_racing_transfers`, `top_flush_sweep_grant_transfer` and
+  `top_flush_sweep_writeback_pick` (`dv/mutants/run.py M42 --against`). It
+  only makes a flush wait while another queue's read is being issued, and
+  no test bounds how long a flush may take.
 - `make mutants` builds every design that its rows need before it starts
   the first row, so in CI the first mutant starts about 16 minutes in. M14
   and M27 change most of the generated C++ and take about 4 minutes to
@@ -503,17 +529,34 @@ the `known failures` line without failing.
   starts a read only when waiting one more cycle would cost a deadline of
   the reads it holds or of one more read on a free ID, and keeps a reserve
   of the queueing an eager memory has shown plus two bursts once reads have
-  queued. In the use case 2 runs 3,056 of 8,313 reads (uniform) and 7,420 of
-  7,633 (hot spot) came back at 128 cycles, and in the use case 1 `_max`
-  runs of modes 0 and 1 only 4 to 161, because reads there queue 38 to 82
-  cycles in an eager memory. A bunch it has not seen before can still make
+  queued. In the use case 2 runs 61.6% to 70.1% of about 8,250 reads
+  (uniform) and 89.5% to 98.7% of about 7,800 (hot spot) came back at 128
+  cycles, and in the use case 1 `_max` runs of modes 0 and 1 only 0 to 6,
+  with the longest read at 110 cycles in mode 0, because reads there queue
+  37 to 76 cycles in an eager memory. A bunch it has not seen before can still make
   the model late, which fails the run with "testbench memory model late".
 - The read tracker counts a read ID as free for a token 13 cycles before
   its read can end (`READ_ID_LEAD`), from the documented 3 tournament cycles
   and 10 cycles from grant to read command. That path has not been
   measured. If it is shorter, a read command waits a few cycles for its ID.
-- `pbm_tail_writer.sv` has grown to 744 lines, past the 600 lines at which a
-  file should be split.
+- `pbm_replenish.sv` (788 lines), `pbm_tail_writer.sv` (744) and
+  `pbm_write_tracker.sv` (634) are past the 600 lines at which a file should
+  be split, and `pbm_tail_queue_state.sv` is at 600. The RTL has 15,282
+  lines in all, past the 6,000 to 10,000 that the block was expected to
+  take.
+- Some flops have no reset: the ASAP7 RAM wrapper's read-valid, bank-select
+  and hold flops, which load in every cycle or after every read and matter
+  only after a read, and the replenisher's copy of the mode settings, which
+  loads in every cycle, reset included. They rely on a clock edge during
+  reset, not on an initial value, so a reset asserted without a running
+  clock leaves them unknown until the first edge.
+- `pbm_tail_counter` and `pbm_occupancy_counter` each keep per-queue counts
+  in RAM with a known bit per queue, a zero port and forwarding of writes
+  that have not landed. They were written apart and not merged into one
+  module.
+- The simulation-only checker `pbm_cover_checker` reads `MODE_TABLE` and the
+  dequeue ports of `pbm_top` through hierarchical references, so it can only
+  be instantiated inside `pbm_top`.
 - The picks and grants are internal, so the directed tests for the Murphi
   counterexamples place flushes and write responses by what the ports show
   (see `doc/protocol_models.rst`). The grant sweeps take the grant as the AR
@@ -523,39 +566,51 @@ the `known failures` line without failing.
   complete and free their IDs, but they cannot retire, because pages return
   to the free list only in read order. Once 64 reads wait to retire, no read
   command is taken until the dropped burst's beats have been synthesized.
-- `make synth` has not finished for the full design. The run of the design
-  as it stood at the start of this revision (`make synth`, with the
-  two-hour `SYNTH_TIMEOUT`) spent 18 min 40 s before ABC, mapped the modules
-  in alphabetical order up to `pbm_head_egress`, and was stopped after 91
-  minutes of ABC on `pbm_head_lists`. ABC run on each kept module of that
-  netlist alone, for at most 240 s each, did not finish `pbm_head_lists`,
-  `pbm_tail_queue_state`, `pbm_lookahead`, `pbm_replenish`,
-  `pbm_tournament` and `pbm_leader_lists`, and took 904 s for the other 58.
-  The per-queue arrays of `pbm_head_lists`, `pbm_lookahead` and
-  `pbm_leader_lists` are now in RAMs, and each of these units now finishes
-  on its own (see "Synthesis by unit"). Three remain:
-  - `pbm_replenish` did not finish within 3,600 s (`make synth
-    SYNTH_TOP=pbm_replenish`), still in ABC on the unit's own logic, about
-    158,000 AND nodes, most of them the two 513-way deficit reads and the
-    deficit updates. Deficits are read whole by the tournament, so they
-    stay in flops, and the two indexed reads must move to a pipeline stage
-    or a RAM copy.
-  - `pbm_tail_queue_state` keeps 512 x 36 bits of counters in flops with
-    four updates and three indexed reads per cycle. A version that keeps
-    them as RAM counters with one writer each (nine 512-entry copies) and
-    one flag module per queue synthesizes on its own with +244.9 ps, but
-    it fails `top_reset_replayed_responses` (a transferred cell 425 advance
-    cycles after its decision) and `top_tail_write_timeout_then_flush`, so
-    it is not in the design.
-  - `pbm_tournament` (513 leaves, 108,000 AIG nodes) finished on its own
-    before but is slow in ABC.
-
-  `pbm_tail_writer` as a whole and `pbm_top` were not run again, so the
-  full design has no slack, cell count or area figure, and the landing and
-  egress paths are timed only inside their units.
+- The full design meets timing at +73.2 ps before placement, below the
+  250 ps aimed at for wire delay (`make synth`, 43 min 28 s, on a machine
+  that ran the test suite six runs at a time alongside). The ten worst
+  paths run from the replenisher's copy of the mode settings through the
+  winner select and the deficit read to the available and deficit flops
+  (+73.2 and +74.5 ps) and on through `grant_valid_o` to the tail
+  decision's grant flops (+130.2 to +195.2 ps), and from the tail decision's
+  queue to the append buffer's free count (+164.2 ps). Before that copy,
+  the same run on the design without it gave -110.1 ps with 5,856 failing
+  endpoints, every one starting at a configuration flop of `pbm_regs`,
+  whose fan-out to every unit took about 270 ps of buffers. A timing run on
+  that netlist with those 60 flops left out gave +182.1 ps (a scratch
+  OpenSTA script, not in the repository). The `pbm_replenish` row of the
+  table was measured before the copy.
+- `pbm_replenish` on its own fails timing at -873.5 ps with 16,549 failing
+  endpoints (`make synth SYNTH_TOP=pbm_replenish`, 33 min 29 s under load,
+  about 7 minutes of it ABC on the unit's own logic, before the copy of the
+  mode settings). Its worst paths start at `cfg_i` and end at
+  `grant_valid_o`, each port given 750 ps outside the unit, where in the
+  full design the settings come from a flop and the grant goes to a flop in
+  the tail decision. The deficits are read through
+  one-hot `pbm_mux` selects whose decodes come from `pbm_leader_lists`, and
+  eqy proves the rewrite equivalent to the previous version at 8 queues
+  (`dv/unit/replenish/prove_selects.py`), not at 512. The failing paths run
+  from the winner through the deficit read and the over-target check to
+  `grant_valid_o` and to the deficit, count and unsettled flops (-873.5 to
+  -287 ps), and from `request_i` to the leader-list key flops (-94 ps).
+  Reading the winner's deficit one cycle early, at the index the tournament
+  is about to take, gave -199.9 ps in a scratch copy but failed unit tests
+  there, because the early index is not gated by its valid, so it is not in
+  the design. The tournament's first stage from `flush_i` and `cfg_i` has
+  only +56 to +85 ps, and ABC takes about 9 minutes on `pbm_leader_lists`.
+- `pbm_tail_writer` is timed at +179.1 ps, below the 250 ps aimed at before
+  placement (`make synth SYNTH_TOP=pbm_tail_writer`, 27 min 39 s). The
+  tail queue state now keeps its counts in four RAM counters with one
+  writer each, so a transfer goes three cycles after its pick instead of
+  two, and no writeback pick goes in the cycle of a failed page append. No
+  eqy proof was run for this move, because the state moved into RAMs
+  written a cycle late and the transfer timing changed. The 36 RAM tiles
+  use 13 or 26 of their 64 bits.
 - Several figures in "Synthesis by unit" were measured before later changes
   to the same unit: `pbm_ingress` before its tail lists and occupancy
   counters read their 512-entry flags through `pbm_mux` and before the RAM
   wrapper's one-hot bank select, and `pbm_leader_lists` before its RAM
-  ports were gated to participant numbers inside the table. Neither change
-  lengthens a path by more than a mux, and neither was re-run.
+  ports were gated to participant numbers inside the table and before it
+  took over the participant decodes of the deficits. The ingress change
+  lengthens no path by more than a mux. The leader lists were not re-run on
+  their own, and inside `pbm_replenish` their worst path has -94 ps.
