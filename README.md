@@ -143,8 +143,8 @@ contract allows, write acceptance at its stall limit).
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8 | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design +73.2 ps before placement, no failing endpoint, 672,445 standard cells and 1,727 register-file macros, 562,366 µm² in all (87,116 of it standard cells); the run took 43 min 28 s. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
-| Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 29 killed by their tests, 1 waived (M12, see Known issues) | `make mutants`, `dv/mutants/run.py --against` |
-| CI wall time | under 30 minutes on 8 cores | 19 min 18 s for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 46 s, elab 108 s, mutants 1,036 s and tests 1,157 s, side by side), with 211 runs passing and 2 known failures | `.ci/run` |
+| Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 28 killed by their tests, 1 waived (M12) and 1 without a killing test (M42), see Known issues | `make mutants`, `dv/mutants/run.py --against` |
+| CI wall time | under 30 minutes on 8 cores | **45 min 37 s** for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 66 s, elab 149 s, mutants 1,559 s and tests 2,736 s, side by side), with 236 runs passing and 16 known failures; over the target (see Known issues) | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ### Synthesis by unit
@@ -485,7 +485,16 @@ the `known failures` line without failing.
   `top_flush_racing_transfers`, `top_flush_sweep_grant_transfer` and
   `top_flush_sweep_writeback_pick` (`dv/mutants/run.py M42 --against`). It
   only makes a flush wait while another queue's read is being issued, and
-  no test bounds how long a flush may take.
+  no test bounds how long a flush may take. M11, M13, M18 and M27 were
+  judged by `top_registers_occupancy`, which now fails the latency cover,
+  and moved to `top_writeback_under_credit`, `top_registers_reset_and_map`
+  and `top_smoke_mode0_backpressure`, which kill them.
+- `.ci/run` takes 45 min 37 s on 8 cores, over the 30 minutes required.
+  The 252 top-level and unit runs hold about 15,400 seconds of simulation,
+  which alone take 32 minutes on 8 cores, and `make mutants` shares the run
+  slots. Most of the time goes to the 36 use case 1 runs of 135 to 240
+  seconds each (three seeds and a `_max` run of every pattern in every
+  mode). No run was shortened or dropped to meet the target.
 - `make mutants` builds every design that its rows need before it starts
   the first row, so in CI the first mutant starts about 16 minutes in. M14
   and M27 change most of the generated C++ and take about 4 minutes to
