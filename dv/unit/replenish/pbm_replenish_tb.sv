@@ -663,9 +663,11 @@ module pbm_replenish_tb
         // The unit takes its mode settings a cycle late, so in the clear that
         // switches the mode here it still shows the bits of the old mode. In
         // the block the settings change a cycle ahead of the clear.
-        for (int q = 0; q < MAX_QUEUES && !clear; q++) begin
-          if (below_target[q] != ((q < queues) && ((-deficit[q]) < head_target))) begin
-            check($sformatf("below-target bit of queue %0d", q), 1'b0);
+        if (!clear) begin
+          for (int q = 0; q < MAX_QUEUES; q++) begin
+            if (below_target[q] != ((q < queues) && ((-deficit[q]) < head_target))) begin
+              check($sformatf("below-target bit of queue %0d", q), 1'b0);
+            end
           end
         end
       end
