@@ -682,8 +682,8 @@ module pbm_tail_writer
   // Idle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_quiet_q <= 1'b0;
-      idle_q        <= 1'b0;
+      flush_quiet_q <= 1'b1;
+      idle_q        <= 1'b1;
     end else begin
       flush_quiet_q <= !busy_for_flush;
       idle_q <= decision_idle && pick_idle && request_idle && table_empty && reader_idle && append_empty
