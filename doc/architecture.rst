@@ -19,9 +19,10 @@ Units
 The top level ``pbm_top`` connects eight units. Each unit is one file in
 ``rtl/``, and the larger ones are split into submodules, one file each.
 Every RAM is a ``pbm_ram_1r1w`` instance (one write port and one read port,
-one cycle read latency), and every small queue is a ``pbm_fifo``. The ASAP7
-build replaces ``pbm_ram_1r1w`` with a version tiled from
-``fakeregfile_128x64`` macros.
+one cycle read latency, the old data for a read of the address written in
+that cycle, and read data held between reads), and every small queue is a
+``pbm_fifo``. The ASAP7 build replaces ``pbm_ram_1r1w`` with a version
+tiled from ``fakeregfile_128x64`` macros.
 
 .. code-block:: text
 

@@ -210,10 +210,11 @@ Backpressure
 
 A small output FIFO absorbs the egress pipeline. When it cannot accept every
 cell already in the pipeline, ``deq_ready_o`` drops, and the delay line,
-request acceptance and egress reads stop together. While they are stopped no
-replenishment decision is made, so a pause of any length causes no head miss
-and no growth of head occupancy. When ``m_axis_tready_i`` returns, the delay
-counted in advance cycles is unchanged.
+request acceptance and egress reads stop together. While they are stopped,
+grants already made still complete and low-latency mode refills each queue
+only up to its head target, so a pause of any length causes no head miss and
+head occupancy stays within its bound (see Bounds). When ``m_axis_tready_i``
+returns, the delay counted in advance cycles is unchanged.
 
 Head miss
 ---------
@@ -221,7 +222,8 @@ Head miss
 If the cell of a real request leaving the delay line is not yet in the head
 SRAM, egress stalls until it lands, ``deq_ready_o`` is low meanwhile, and the
 head-miss counter counts it. Head misses never occur while the memory keeps
-its contract and requests respect the requestable count.
+its contract, requests respect the requestable count, and arrivals and
+requests each number at most 0.977n + 0.023D in any n consecutive cycles.
 
 Memory controller contract
 --------------------------
@@ -331,6 +333,9 @@ Errors and faults
      - egress stalls until the cell lands
      - head-miss counter
 
+Beats that complete a read burst within the 16 cycles after its deadline are
+used as usual, and count neither as late nor as a time-out.
+
 Flush
 -----
 
@@ -341,16 +346,17 @@ written while a flush is active is ignored. From the cycle after the write:
 - cells for q are dropped and counted as flushing-queue drops,
 - requests for q are refused with status flushed,
 - real requests for q already in the delay line leave as flushed
-  placeholders at their fixed delay, and the head slot each of them covered
-  is freed as it leaves.
+  placeholders at their fixed delay, counted in ``REQUESTS_ACCEPTED`` only,
+  and the head slot each of them covered is freed as it leaves.
 
 The flush ends once every activity already started for q has finished (DRAM
-writes and reads, transfers, head appends) and no request for q remains in
-the delay line. Then every tail cell, head cell and DRAM page of q is
-released, q's occupancy reads zero, the ``FLUSHES`` counter counts, and
+writes and reads, transfers, head appends) and no real request for q
+remains in the delay line. Then every tail cell, head cell and DRAM page of
+q is released, q's occupancy reads zero, the ``FLUSHES`` counter counts, and
 ``FLUSH`` bit 31 reads zero. Landing data for q that is still in flight lands
 in slots that q still owns, so nothing is freed early. Other queues are not
-affected: their cells keep their order and their delay.
+affected: their cells keep their order and their delay. Cells and requests
+for q offered before ``FLUSH`` bit 31 reads zero may meet the flush or not.
 
 Mode change
 -----------
@@ -358,18 +364,21 @@ Mode change
 A write to ``MODE`` or ``PAGE_LIMIT`` is accepted only when the block is
 idle (no cell buffered, no request in the delay line, no AXI transaction
 outstanding, no flush active) and neither ``s_axis_tvalid_i`` nor
-``deq_valid_i`` is high in the cycle of the write, and no earlier change is
-still in progress.
-Otherwise, and for a ``MODE`` value above 2, the write is refused: the
-register is unchanged, ``ERROR_STATUS`` bit 0 (mode refused) is set and the
-``MODE_REFUSED`` counter counts. An accepted write, also of the current
-value, holds ``s_axis_tready_o`` and ``deq_ready_o`` low for 5 cycles from
-the cycle after the write while every per-queue count, credit, key, leader
-pointer and page position is cleared. ``STATUS`` bit 1 is high meanwhile,
-and the new value applies from the first cycle in which the ready outputs
-are high again, so a cell or request offered during the change waits and
-then meets the new configuration. The counters and the high-water marks are
-not cleared.
+``deq_valid_i`` is high in the setup or access cycle of the write, and no
+earlier change is still in progress.
+Otherwise, and for a ``MODE`` value out of range (see ``MODE``), the write
+is refused: the register is unchanged, ``ERROR_STATUS`` bit 0 (mode
+refused) is set and the ``MODE_REFUSED`` counter counts. An accepted
+write, also of the current value, holds ``s_axis_tready_o`` and
+``deq_ready_o`` low for 5 cycles from the cycle after the write while every
+per-queue count, credit, key, leader pointer and page position is cleared.
+``STATUS`` bit 1 is high meanwhile, and the new value applies from the first
+cycle in which the ready outputs are high again, so a cell or request
+offered during the change waits and then meets the new configuration. The
+counters and the high-water marks are not cleared. ``MODE`` and
+``PAGE_LIMIT`` read the written value from the cycle after the write, and
+``FREE_PAGES`` may read the old or the new region's count until the change
+ends.
 
 The clear also restarts the page allocator for the region that
 ``PAGE_LIMIT`` then gives: the free list is emptied and the count of pages
@@ -389,6 +398,8 @@ Idle and power
 
 The ``STATUS`` idle bit is high when no cell is buffered, no request is in
 the delay line, no AXI transaction is outstanding and no flush is active.
+With the other conditions met, it is high from the cycle after the last
+m_axis transfer.
 Below the lazy-writeback threshold (``LAZY_THRESHOLD``, total tail cells) no
 block is written to DRAM, and a queue with nothing in DRAM moves its cells
 from the tail SRAM to the head SRAM directly. Once traffic stops, counted
@@ -399,8 +410,8 @@ cycles and from then on no SRAM enable, AXI valid or state register toggles.
 Bounds
 ------
 
-The head and tail SRAMs hold 4,096 cells each. While the memory keeps its
-contract and requests respect the requestable count, the occupancies stay
+The head and tail SRAMs hold 4,096 cells each. Under the conditions given in
+Head miss, and while a DRAM page can be allocated, the occupancies stay
 within these bounds, which the testbench checks against the high-water
 registers.
 
@@ -459,9 +470,11 @@ Reset
 ``s_axis_tready_o``, ``deq_ready_o``, ``pready_o``, ``m_axis_tvalid_o`` and
 every AXI valid and ready output are low. In the first cycle after it rises,
 the intake, the request port and the APB port accept a transfer, and the
-registers read their reset values. The AXI subordinate is expected to be
-reset with the block. For 129 cycles after reset the block issues no AW or
-AR, holds BREADY and RREADY high, and counts any response as late.
+registers read their reset values (``STATUS`` reads 0x1, idle). The APB
+requester and the AXI subordinate are expected to be reset with the block,
+so no APB transfer starts its setup phase while ``rst_ni`` is low. For 129
+cycles after reset the block issues no AW or AR, holds BREADY and RREADY
+high, and counts any response as late.
 
 Registers
 ---------
@@ -503,7 +516,8 @@ all four strobes are high, and is ignored otherwise.
      - ``MODE``
      - RW
      - 0
-     - Bits 1:0 select the mode (0, 1 or 2). See Mode change and below.
+     - Bits 1:0 select the mode (0, 1 or 2). A written value above 2, all
+       32 bits, is refused. See Mode change.
    * - 0x008
      - ``STATUS``
      - RO
@@ -514,7 +528,7 @@ all four strobes are high, and is ignored otherwise.
      - RW
      - 1024
      - Bits 12:0. Total tail cells at or above which full blocks are written
-       to DRAM.
+       to DRAM. A value above 4,096 stops writeback.
    * - 0x010
      - ``HIGH_WATERMARK``
      - RW
@@ -522,6 +536,7 @@ all four strobes are high, and is ignored otherwise.
      - Bits 12:0. A queue with uncovered requests and nothing in DRAM is
        also written back while the tail holds more cells than both this
        value and Q(b-1) (3,584 in mode 0, 3,840 in mode 1, 192 in mode 2).
+       A value of 4,096 or more keeps such a queue from being written back.
    * - 0x018
      - ``DRAM_BASE``
      - RW
@@ -600,7 +615,7 @@ all four strobes are high, and is ignored otherwise.
    * - 0
      - idle
      - No cell buffered, no request in the delay line, no AXI transaction
-       outstanding and no flush active.
+       outstanding and no flush active (see Idle and power).
    * - 1
      - mode change
      - A mode change is in progress.
@@ -651,8 +666,8 @@ reset the block.
    * - 6
      - late response
      - a response arrives in the 129 cycles after reset, for a read that
-       has passed its deadline, or as the first B with the ID of a write that
-       has timed out
+       has timed out, or as the first B with the ID of a write that has
+       timed out
    * - 7
      - pages exhausted
      - no DRAM page can be allocated
@@ -672,7 +687,9 @@ reset the block.
 ``IRQ_ENABLE``, and low one cycle after no such bit remains.
 
 ``FLUSH`` fields. A write with bit 31 set starts a flush of the queue in
-bits 8:0 (see Flush). A write with bit 31 low does nothing.
+bits 8:0 (see Flush). A write with bit 31 low does nothing. A flush of a
+queue at or above the mode's queue count starts and ends like any other,
+with nothing to release.
 
 .. list-table::
    :header-rows: 1
@@ -689,11 +706,6 @@ bits 8:0 (see Flush). A write with bit 31 low does nothing.
 
 A start written while a flush runs or a mode change is in progress is
 ignored and sets ``ERROR_STATUS`` bit 10.
-
-``MODE`` writes. An accepted write (see Mode change) holds ``STATUS`` bit 1
-high for 5 cycles from the cycle after the write. A write of a value above 2
-is refused like one that arrives while the block is busy, and so is a write
-during a mode change.
 
 The head target of low-latency mode (44 cells, see the README) has no
 register. It covers the MDQF deficit, the scheduling and read paths, the
@@ -762,7 +774,8 @@ of them saturates. Only a reset clears them, and a mode change does not.
      - R or B transfers that break the contract (``ERROR_STATUS`` bit 3)
    * - 0x144
      - ``LATE_RESPONSES``
-     - late responses (``ERROR_STATUS`` bit 6)
+     - late R beats and late B transfers, one count each (``ERROR_STATUS``
+       bit 6)
    * - 0x148
      - ``READ_BURSTS``
      - read bursts issued on AR
@@ -777,10 +790,10 @@ of them saturates. Only a reset clears them, and a mode change does not.
      - refused ``MODE`` and ``PAGE_LIMIT`` writes
    * - 0x158
      - ``READ_TIMEOUTS``
-     - read bursts that passed their deadline
+     - read bursts incomplete 16 cycles after their deadline
    * - 0x15C
      - ``WRITE_TIMEOUTS``
-     - write responses that passed their deadline
+     - write responses missing 16 cycles after their deadline
 
 A ``QUEUE_OCCUPANCY`` read takes the queue from its address in the setup
 cycle and returns the count two cycles after the first access cycle. A queue
