@@ -142,7 +142,8 @@ causes:
    * - flushing queue
      - the queue is being flushed
    * - tail overflow
-     - the tail SRAM is full while pages are available (not expected while ``LAZY_THRESHOLD`` is at most 4,096)
+     - the tail SRAM is full while pages are available (not expected while
+       ``LAZY_THRESHOLD`` is at most 4,096)
    * - buffer full
      - the tail SRAM is full and no DRAM page can be allocated
 
