@@ -32,7 +32,8 @@ MAX_BUILDS = 2
 BUILD_TIMEOUT = 1800
 TAIL_LINES = 15
 
-COMMON_KEYS = {"name", "kind", "sources", "top", "defines", "parameters", "timeout", "xfail", "seeds"}
+COMMON_KEYS = {"name", "kind", "sources", "top", "defines", "parameters", "timeout", "xfail", "xfail_match",
+               "seeds"}
 KIND_KEYS = {"sv": set(), "cocotb": {"module", "testcase", "env"}, "pytest": {"module"}}
 REQUIRED_KEYS = {"name", "kind", "sources", "top", "timeout"}
 
@@ -79,6 +80,7 @@ class Test:
     defines: dict[str, str]
     parameters: dict[str, object]
     xfail: str | None
+    xfail_match: str | None
     seeds: list[str | None]
     module: str | None = None
     testcase: list[str] | None = None
@@ -163,6 +165,21 @@ def check_string_list(name: str, key: str, value: object) -> None:
         raise ConfigError(f"{name}: {key} must be a list of strings")
 
 
+def parse_xfail(name: str, table: dict) -> tuple[str | None, str | None]:
+    """A known failure gives its reason and the text that must be in the message that stops the run."""
+    xfail = table.get("xfail")
+    match = table.get("xfail_match")
+    if xfail is None and match is None:
+        return None, None
+    if xfail is None or match is None:
+        raise ConfigError(f"{name}: xfail and xfail_match must be given together")
+    check_type(name, "xfail", xfail, (str,), "a string giving the reason")
+    check_type(name, "xfail_match", match, (str,), "a string")
+    if not xfail.strip() or not match.strip():
+        raise ConfigError(f"{name}: xfail and xfail_match must not be empty")
+    return xfail, match
+
+
 def parse_test(table: dict, directory: Path) -> Test:
     name = table.get("name")
     if not isinstance(name, str) or not re.fullmatch(r"[A-Za-z0-9_.-]+", name):
@@ -190,11 +207,7 @@ def parse_test(table: dict, directory: Path) -> Test:
     check_type(name, "parameters", parameters, (dict,), "a table")
     for key, value in parameters.items():
         check_type(name, f"parameter {key}", value, (int, bool, str), "an integer, boolean or string")
-    xfail = table.get("xfail")
-    if xfail is not None:
-        check_type(name, "xfail", xfail, (str,), "a string giving the reason")
-        if not xfail.strip():
-            raise ConfigError(f"{name}: xfail must give a reason")
+    xfail, xfail_match = parse_xfail(name, table)
     seeds = table.get("seeds")
     if seeds is not None:
         check_string_list(name, "seeds", seeds)
@@ -226,6 +239,7 @@ def parse_test(table: dict, directory: Path) -> Test:
         defines=defines,
         parameters=dict(parameters),
         xfail=xfail,
+        xfail_match=xfail_match,
         seeds=list(seeds) if seeds else [None],
     )
     if kind == "cocotb":
@@ -246,18 +260,17 @@ def parse_test(table: dict, directory: Path) -> Test:
 
 def parse_pytest(name: str, table: dict, directory: Path) -> Test:
     """Python tests of the testbench itself: no HDL build, pytest decides."""
-    unknown = table.keys() - {"name", "kind", "module", "timeout", "xfail"}
+    unknown = table.keys() - {"name", "kind", "module", "timeout", "xfail", "xfail_match"}
     if unknown:
         raise ConfigError(f"{name}: unknown keys {', '.join(sorted(unknown))}")
     module = table.get("module")
     if not isinstance(module, str) or not (directory / f"{module}.py").is_file():
         raise ConfigError(f"{name}: pytest tests need a module beside tests.toml")
     check_type(name, "timeout", table.get("timeout"), (int, float), "a number of seconds")
-    xfail = table.get("xfail")
-    if xfail is not None:
-        check_type(name, "xfail", xfail, (str,), "a string giving the reason")
+    xfail, xfail_match = parse_xfail(name, table)
     return Test(name=name, kind="pytest", top="", timeout=float(table["timeout"]), directory=directory,
-                files=[], incdirs=[], defines={}, parameters={}, xfail=xfail, seeds=[None], module=module)
+                files=[], incdirs=[], defines={}, parameters={}, xfail=xfail, xfail_match=xfail_match,
+                seeds=[None], module=module)
 
 
 def discover() -> tuple[list[Test], list[Result]]:
@@ -528,11 +541,14 @@ def share_objects() -> bool:
 
 # Runs
 
+# Verilator prints a failed assertion with the simulation time ahead of %Error
+HDL_ERROR = re.compile(r"(\[[^]]*\] )?%Error")
+
 
 def sv_verdict(log: Path, status: int) -> tuple[bool, str]:
     lines = log.read_text(errors="replace").splitlines()[1:]
     for line in lines:
-        if line.startswith("%Error") or "FAIL" in line:
+        if HDL_ERROR.match(line) or "FAIL" in line:
             return False, line.strip()
     if status != 0:
         return False, f"exit code {status}"
@@ -541,26 +557,42 @@ def sv_verdict(log: Path, status: int) -> tuple[bool, str]:
     return True, ""
 
 
+def read_results(results: Path) -> tuple[list[str], list[str]]:
+    """Return the testcases that ran in a JUnit results file, and each failure with its message."""
+    ran: list[str] = []
+    failed: list[str] = []
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        if case.find("skipped") is not None:
+            continue
+        ran.append(case.get("name", "?"))
+        for problem in case.findall("failure") + case.findall("error"):
+            failed.append(f"failed: {case.get('name', '?')}: {problem.get('message', '')}")
+    return ran, failed
+
+
+def pytest_verdict(log: Path, results: Path, status: int) -> tuple[bool, str]:
+    text = log.read_text(errors="replace")
+    if status == 0 and re.search(r"\b[1-9][0-9]* passed\b", text):
+        return True, ""
+    try:
+        failed = read_results(results)[1]
+    except (OSError, ElementTree.ParseError):
+        failed = []
+    return False, "\n".join(failed) or f"pytest exit code {status}"
+
+
 def cocotb_verdict(log: Path, results: Path, status: int, testcase: list[str] | None) -> tuple[bool, str]:
     for line in log.read_text(errors="replace").splitlines():
-        if line.startswith("%Error"):
+        if HDL_ERROR.match(line):
             return False, line.strip()
     if not results.is_file():
         return False, f"no results file (exit {status})"
     try:
-        root = ElementTree.parse(results).getroot()
+        ran, failed = read_results(results)
     except ElementTree.ParseError as error:
         return False, f"unreadable results file: {error}"
-    ran: list[str] = []
-    failed: list[str] = []
-    for case in root.iter("testcase"):
-        if case.find("skipped") is not None:
-            continue
-        ran.append(case.get("name", "?"))
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed.append(case.get("name", "?"))
     if failed:
-        return False, "failed: " + ", ".join(failed)
+        return False, "\n".join(failed)
     if status != 0:
         return False, f"simulator exit code {status}"
     if not ran:
@@ -575,6 +607,7 @@ def cocotb_verdict(log: Path, results: Path, status: int, testcase: list[str] | 
 def run_once(test: Test, seed: str | None, builds: Builds, slots: Slots, weight: float) -> Result:
     label = f"{test.name} {seed}" if seed else test.name
     start = time.monotonic()
+    stop = ""
 
     try:
         ok, detail, build_dir = (True, "", ROOT) if test.kind == "pytest" else builds.get(test, weight)
@@ -585,23 +618,28 @@ def run_once(test: Test, seed: str | None, builds: Builds, slots: Slots, weight:
             try:
                 say(f"start  {label}")
                 start = time.monotonic()
-                outcome, message = execute(test, seed, build_dir)
+                outcome, message, stop = execute(test, seed, build_dir)
             finally:
                 slots.release(slot)
     except Exception as error:  # a runner fault fails the run instead of stopping the others
         outcome, message = CRASH, f"runner error: {error!r}"
     seconds = time.monotonic() - start
 
-    passed = outcome == PASS
-    if test.xfail:
-        outcome = XPASS if passed else XFAIL
+    # Accept a known failure only if its own message stopped the run
+    if test.xfail and outcome == PASS:
+        outcome = XPASS
+    elif test.xfail and outcome == FAIL and test.xfail_match in stop:
+        outcome = XFAIL
+    elif test.xfail:
+        message = f"not the known failure ({test.xfail_match!r}): {message}"
     say(f"end    {label} {outcome} {seconds:.1f}s" + (f": {message.splitlines()[0]}" if message else ""))
-    if not passed and not test.xfail and "\n" in message:
+    if outcome not in (PASS, XPASS, XFAIL) and "\n" in message:
         say(message.split("\n", 1)[1])
     return Result(test.name, seed, test.kind, outcome, seconds, message, test.xfail)
 
 
-def execute(test: Test, seed: str | None, build_dir: Path) -> tuple[str, str]:
+def execute(test: Test, seed: str | None, build_dir: Path) -> tuple[str, str, str]:
+    """Run once; return the outcome, a note with the log, and the message that stopped a failed run."""
     number = seed_number(seed if seed else test.name)
     run_dir = BUILD_ROOT / "runs" / test.name / (seed or "default")
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{number}"]
@@ -610,17 +648,17 @@ def execute(test: Test, seed: str | None, build_dir: Path) -> tuple[str, str]:
         plusargs.append(f"+seed_name={seed}")
         env["PBM_SEED_NAME"] = seed
     log = run_dir / "run.log"
+    results = run_dir / "results.xml"
 
     with FileLock(run_dir.parent / f".{run_dir.name}.lock"):
         run_dir.mkdir(parents=True, exist_ok=True)
+        results.unlink(missing_ok=True)
         if test.kind == "sv":
             command = [str(build_dir / "obj" / "sim")] + plusargs
         elif test.kind == "pytest":
-            command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+            command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", f"--junitxml={results}",
                        str(test.directory / f"{test.module}.py")]
         else:
-            results = run_dir / "results.xml"
-            results.unlink(missing_ok=True)
             spec = {
                 "step": "test",
                 "top": test.top,
@@ -640,22 +678,20 @@ def execute(test: Test, seed: str | None, build_dir: Path) -> tuple[str, str]:
         try:
             status = run_logged(command, run_dir, log, test.timeout, env)
         except OSError as error:
-            return CRASH, f"cannot start the simulation: {error}"
+            return CRASH, f"cannot start the simulation: {error}", ""
         where = f"log {log.relative_to(ROOT)}"
         if status is None:
-            return TIMEOUT, f"timed out after {test.timeout:.0f}s, {where}"
+            return TIMEOUT, f"timed out after {test.timeout:.0f}s, {where}", ""
         if test.kind == "sv":
             passed, reason = sv_verdict(log, status)
         elif test.kind == "pytest":
-            text = log.read_text(errors="replace")
-            passed = status == 0 and re.search(r"\b[1-9][0-9]* passed\b", text) is not None
-            reason = f"pytest exit code {status}"
+            passed, reason = pytest_verdict(log, results, status)
         else:
             passed, reason = cocotb_verdict(log, results, status, test.testcase)
         if passed:
-            return PASS, ""
+            return PASS, "", ""
         outcome = CRASH if status < 0 else FAIL
-        return outcome, f"{reason}, {where}\n{log_tail(log)}"
+        return outcome, f"{reason.splitlines()[0]}, {where}\n{log_tail(log)}", reason
 
 
 # cocotb steps, run in a child process so that a crash or time-out is contained
@@ -788,7 +824,7 @@ def main() -> int:
     if args.list:
         for test in tests:
             seeds = ",".join(seed for seed in test.seeds if seed) or "-"
-            xfail = f"  xfail: {test.xfail}" if test.xfail else ""
+            xfail = f"  xfail: {test.xfail} (stopped by {test.xfail_match!r})" if test.xfail else ""
             print(f"{test.name}  {test.kind}  {test.top}  seeds {seeds}{xfail}")
         for error in errors:
             print(f"{error.name}  CONFIG ERROR  {error.detail}")
