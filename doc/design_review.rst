@@ -34,7 +34,8 @@ says so.
      - Head cell RAM in two halves by slot parity. A transfer takes its slot
        in the half that no landing writes in that cycle, and RREADY stays
        high.
-     - ``top_dr2_read_transfer_phases_mode0`` and ``_mode1``: passing
+     - ``top_dr2_read_transfer_phases_mode0``: passing.
+       ``top_dr2_read_transfer_phases_mode1``: over L, failing (known issue)
    * - DR-3
      - A block is written, granted before its BRESP, and transferred from the
        retained copies. The BRESP arrives during the transfer and frees the
@@ -191,7 +192,7 @@ A second reading of the plan against the requirements found the cases below.
      - The contract limits AWREADY and WREADY stalls to 16 consecutive
        cycles and 16 cycles in any 1,024-cycle window. The tail bound counts
        them and the testbench memory applies the limit.
-     - contract rule in the specification; the testbench memory applies it in every top-level run, and the tail bound in the README counts it. ``top_dr17_write_stalls_full_tail_mode1``: passing
+     - contract rule in the specification; the testbench memory applies it in every top-level run, and the tail bound in the README counts it. ``top_dr17_write_stalls_full_tail_mode1``: over L, failing (known issue)
    * - DR-18
      - Queue 0's only DRAM block is consumed by a grant, which empties the
        chain and releases page P before the read of that block is issued. The

@@ -356,8 +356,10 @@ and compared with the previous edge. Each run takes about 90 seconds.
 ## Known issues
 
 Every item below is open. Each failing test stays in the suite, marked in its
-`tests.toml` as a known failure with its reason, so `make test` reports it on
-the `known failures` line without failing.
+`tests.toml` as a known failure with its reason and the text of the message
+that must stop the run (`xfail_match`), so `make test` reports it on the
+`known failures` line without failing. A run that stops on any other message,
+times out, crashes or does not build fails `make test`.
 
 - In mode 2, with deep backlogs drained one queue at a time at 97.7% and
   reads returned as late as the contract allows (`top_uc2_mode2_fill_drain`),
