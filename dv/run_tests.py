@@ -783,9 +783,9 @@ def report(results: list[Result]) -> int:
             f"{result.outcome:<7}  {result.seconds:>8.1f}  {note}"
         )
 
-    passed = [result for result in results if result.outcome in (PASS, XPASS)]
+    passed = [result for result in results if result.outcome == PASS]
     known = [result for result in results if result.outcome == XFAIL]
-    failed = [result for result in results if result.outcome not in (PASS, XPASS, XFAIL)]
+    failed = [result for result in results if result.outcome not in (PASS, XFAIL)]
     unexpected = [result for result in results if result.outcome == XPASS]
 
     def names(group: list[Result]) -> str:
