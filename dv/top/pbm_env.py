@@ -173,21 +173,24 @@ class PbmEnv:
         dut.rst_n.value = 1
         return self.sim_cycle() + 1
 
-    async def reset_with_access(self, cycles=8, register=REG_MODE):
+    async def reset_with_access(self, cycles=8, register=REG_MODE, offer=True):
         """Reset in mid-traffic and access every port in the first cycle after it.
 
+        With offer low, only the APB read is made in that cycle, and the
+        cell and request ports carry whatever the traffic drives.
         Return (first cycle, flags seen in it, APB read value, APB wait cycles).
         """
         async with self.apb_lock:
-            return await self._reset_with_access(cycles, register)
+            return await self._reset_with_access(cycles, register, offer)
 
-    async def _reset_with_access(self, cycles, register):
+    async def _reset_with_access(self, cycles, register, offer=True):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
         for _ in range(cycles - 1):
             await RisingEdge(dut.clk)
-        self.force_access()
+        if offer:
+            self.force_access()
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         first = self.sim_cycle() + 1
