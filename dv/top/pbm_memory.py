@@ -57,6 +57,9 @@ class ShimConfig:
     late_b_at: tuple = ()
     late_b_delay: int = LATE_B_DELAY
     early_b_at: tuple = ()
+    # False holds every read to its own target, sending early only where the bursts
+    # already seen need it, so bursts bunched later can make the model late
+    read_reserve: bool = True
 
 
 def queue_of(data):
@@ -372,8 +375,9 @@ class DramShim:
         self.checker = ContractChecker(mode, dram_base, page_limit)
         self.mode = mode
         self.latest = self.config.read_latency == "max"
+        self.reserve = self.config.read_reserve and not self.latest
         self.reads = ReadScheduler(self.config.interleave, rng,
-                                   margin=0 if self.latest else RESERVE_MIN, latest=self.latest)
+                                   margin=RESERVE_MIN if self.reserve else 0, latest=self.latest)
         self.read_ids = {}
         self.read_sequence = 0
         self.write_addresses = deque()
@@ -418,7 +422,7 @@ class DramShim:
     def configure(self, mode, dram_base=None, page_limit=None):
         self.mode = mode
         self.checker.mode = mode
-        if not self.latest:
+        if self.reserve:
             self.reads.margin = max(self.reads.margin, RESERVE_MIN)
         if dram_base is not None:
             self.checker.dram_base = dram_base
@@ -455,6 +459,8 @@ class DramShim:
             return low
         if setting == "alternate":
             return high if self.read_count_total % 2 == 0 else low
+        if isinstance(setting, range):
+            return max(low, min(high, arrival + self.rng.choice(setting)))
         if isinstance(setting, int):
             return max(low, min(high, arrival + setting))
         return self.rng.randint(low, high)
@@ -470,6 +476,8 @@ class DramShim:
         if setting == "sweep":
             self.write_latency_step += 1
             return low + self.write_latency_step % (high - low + 1)
+        if isinstance(setting, range):
+            return max(low, min(high, handshake + self.rng.choice(setting)))
         if isinstance(setting, int):
             return max(low, min(high, handshake + setting))
         if isinstance(setting, (list, tuple)):
@@ -565,7 +573,7 @@ class DramShim:
         # read to its deadline has no time left to catch up on them.
         if self.latest:
             self.reads.margin = self.eager_queueing + 2 * beats if self.eager_queueing else 0
-        else:
+        elif self.reserve:
             self.reads.margin = max(self.reads.margin, self.eager_queueing + 2 * beats)
         excess = start + beats - 1 - (now + READ_LATENCY_MAX)
         if excess > self.read_excess:

@@ -470,3 +470,99 @@ class BackToBack(Pattern):
             self.run_end = cycle
             self.longest = max(self.longest, self.run_length)
         return self.pick_departure(available)
+
+
+# Offers in 1,000 of every 1,024 cycles on average, at most PACED_LEAD ahead
+PACED_SHARE = 1000 / 1024
+PACED_LEAD = 2
+PACED_DRAW = 0.99
+
+
+class Pacer:
+    """Count of offers held to a share of the cycles since the first one.
+
+    An offer is made with probability PACED_DRAW while the count stays within
+    PACED_LEAD of the share, so the long-run rate is the share itself and a
+    port that fell behind catches up in short bursts.
+    """
+
+    def __init__(self, rng, share=PACED_SHARE, lead=PACED_LEAD):
+        self.rng = rng
+        self.share = share
+        self.lead = lead
+        self.first = None
+        self.count = 0
+
+    def due(self, cycle):
+        if self.first is None:
+            self.first = cycle
+        allowance = self.share * (cycle - self.first + 1) + self.lead
+        return self.count + 1 <= allowance and self.rng.random() < PACED_DRAW
+
+    def taken(self):
+        self.count += 1
+
+
+class Paced(Pattern):
+    """Another pattern's queue choices, offered at the paced line rate in both directions."""
+
+    def __init__(self, pattern, share=PACED_SHARE):
+        super().__init__(pattern.queues, pattern.rng)
+        self.pattern = pattern
+        self.name = f"{pattern.name}, paced at {share:.1%}"
+        self.arrivals = Pacer(pattern.rng, share)
+        self.departures = Pacer(pattern.rng, share)
+
+    def arrival(self, cycle):
+        if not self.arrivals.due(cycle):
+            return None
+        self.arrivals.taken()
+        return self.pattern.pick_arrival()
+
+    def departure(self, cycle, available):
+        if not available.ready or not self.departures.due(cycle):
+            return None
+        queue = self.pattern.pick_departure(available)
+        if queue is not None:
+            self.departures.taken()
+        return queue
+
+
+class Band(Pattern):
+    """Uniform traffic over the queues first to last, requests to requestable ones only."""
+
+    name = "band"
+
+    def __init__(self, queues, rng, first, last, **kwargs):
+        super().__init__(queues, rng, **kwargs)
+        self.members = list(range(first, last + 1))
+        self.name = f"queues {first} to {last}"
+
+    def pick_arrival(self):
+        return self.members[int(self.rng.random() * len(self.members))]
+
+    def pick_departure(self, available):
+        ready = [queue for queue in self.members if available.count[queue] > 0]
+        return ready[int(self.rng.random() * len(ready))] if ready else None
+
+
+class PacedDrain:
+    """No arrivals, and requests for any requestable queue at the paced line rate."""
+
+    name = "paced drain"
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.requests = Pacer(rng)
+
+    def arrival(self, cycle):
+        return None
+
+    def departure(self, cycle, available):
+        if not available.ready or not self.requests.due(cycle):
+            return None
+        self.requests.taken()
+        return available.ready.choice(self.rng)
+
+    def arrivals_done(self, cycle):
+        return True
