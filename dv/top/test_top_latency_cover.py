@@ -4,13 +4,15 @@ import cocotb
 
 from pbm_env import COUNTER_ADDRESS, PbmEnv, seed_name
 from pbm_memory import ShimConfig
-from pbm_model import LATENCY_COVER, MODES
+from pbm_model import LATENCY_COVER, MODES, READ_LATENCY_MAX
 from pbm_traffic import HotSpot, Paced, PacedDrain, Phases, Uniform
 
 # Reads end 1 to 12 cycles after ARVALID, or as soon as the burst's beats allow
 FAST_MEMORY = ShimConfig(read_latency=range(1, 13), write_latency=range(1, 5))
-# Every read at 128 cycles, every B at 64 cycles, the longest acceptance stalls
-SLOWEST_MEMORY = ShimConfig(read_latency="max", write_latency="max", stall="max")
+# Every read at 128 cycles unless the bursts seen need the R channel earlier, every B at
+# 64 cycles, the longest acceptance stalls
+SLOWEST_MEMORY = ShimConfig(read_latency=READ_LATENCY_MAX, read_reserve=False,
+                            write_latency="max", stall="max")
 
 
 async def start(dut, name, default_seed, mode, shim):
