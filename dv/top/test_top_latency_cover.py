@@ -50,7 +50,7 @@ async def from_empty(dut, mode):
     env = await start(dut, f"cover-from-empty-mode{mode}", "ember", mode, FAST_MEMORY)
     run = 6_000
     traffic = Phases(Paced(Uniform(MODES[mode].queues, env.rng)), 0, run, drain=False)
-    env.log.info(f"[{env.seed}] {run} cycles of uniform arrivals and requests, "
+    env.log.info(f"[{env.seed}] {run:,} cycles of uniform arrivals and requests, "
                  f"{traffic.pattern.name}, then the drain")
     await env.run(traffic, until=lambda: traffic.arrivals_done(env.cycle), timeout=run + 10)
     env.traffic = PacedDrain(env.rng)
@@ -78,8 +78,8 @@ async def cover_block_path_mode1(dut):
     run = 6_000
     hot = HotSpot(MODES[mode].queues, env.rng, hot=1, share=0.5, rate_in=0.5, rate_out=0.5)
     traffic = Phases(hot, fill, run, drain=False)
-    env.log.info(f"[{env.seed}] {fill} cycles of arrivals at 50%, half for queue {hot.hot[0]}, "
-                 f"then {run} cycles of arrivals and requests at 50%")
+    env.log.info(f"[{env.seed}] {fill:,} cycles of arrivals at 50%, half for queue {hot.hot[0]}, "
+                 f"then {run:,} cycles of arrivals and requests at 50%")
     await env.run(traffic, until=lambda: traffic.arrivals_done(env.cycle), timeout=fill + run + 10)
     env.log.info(f"[{env.seed}] cycle {env.cycle}: backlog {env.available.backlog}, draining at "
                  "the line rate")

@@ -94,7 +94,7 @@ async def mode2_fill_then_drain(dut):
     fill = 2_560
     pattern = Paced(FillThenUniform(QUEUES, env.rng, fill_cells))
     traffic = Phases(pattern, fill, 8_000, drain=False)
-    env.log.info(f"[{env.seed}] {fill_cells} cells round robin in {fill} cycles, then 8,000 "
+    env.log.info(f"[{env.seed}] {fill_cells:,} cells round robin in {fill:,} cycles, then 8,000 "
                  "cycles of uniform arrivals and requests draining one queue at a time, both "
                  "paced at the line rate")
     await env.run(traffic, until=lambda: traffic.arrivals_done(env.cycle), timeout=12_000)
@@ -171,7 +171,7 @@ async def mode2_band_lazy_zero(dut):
     env = await start(dut, "mode2-band-lazy-zero", "birch", RANDOM_MEMORY, lazy=0)
     run = 12_000
     traffic = Phases(Band(QUEUES, env.rng, 43, 63), 0, run, drain=False)
-    env.log.info(f"[{env.seed}] {run} cycles of {traffic.pattern.name}, arrivals and requests "
+    env.log.info(f"[{env.seed}] {run:,} cycles of {traffic.pattern.name}, arrivals and requests "
                  "each in 97.7% of cycles at random")
     await env.run(traffic, until=lambda: traffic.arrivals_done(env.cycle), timeout=run + 10)
     env.traffic = PacedDrain(env.rng)
