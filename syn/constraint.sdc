@@ -13,6 +13,7 @@ set output_delay_max [expr {0.30 * $clk_period}]
 set output_delay_min 20
 
 # Input delays
+# These include rst_ni, which is released synchronously to clk_i.
 set_input_delay -clock clk_i -max $input_delay_max [all_inputs -no_clocks]
 set_input_delay -clock clk_i -min $input_delay_min [all_inputs -no_clocks]
 
@@ -23,9 +24,3 @@ set_output_delay -clock clk_i -min $output_delay_min [all_outputs]
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
-
-# Reset exception
-# The reset net has no buffer tree before placement, so its recovery and
-# removal checks are meaningless there. Pre-placement timing leaves rst_ni
-# out, and the layout flow must time it once the tree is built.
-set_false_path -from [get_ports rst_ni]
