@@ -131,7 +131,7 @@ format-check:
 	$(call need,verible-verilog-format)
 	verible-verilog-format --verify --inplace $(SV_FILES)
 
-# Synthesize the full-size design and time it at the slow corner
+# Synthesize the full-size design and time it at the slow and fast corners
 # SYNTH_TOP names one unit or submodule to synthesize on its own instead.
 # A flow run that takes longer than SYNTH_TIMEOUT seconds is stopped and
 # fails the target.
@@ -158,12 +158,13 @@ synth: $(MACRO_LIB)
 	fi
 	$(MAKE) --no-print-directory synth-report
 
-# Buffer and time the netlist of the last synth run at the WC corner
+# Buffer the netlist of the last synth run and time it at the WC and BC corners
 .PHONY: synth-report
 synth-report:
 	$(call need,openroad)
-	@echo "synth: timing the netlist at the WC corner, log in $(SYNTH_WORK)/sta.log"
-	REPORT_LIBS="$$($(SYNTH_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	@echo "synth: timing the netlist at the WC and BC corners, log in $(SYNTH_WORK)/sta.log"
+	REPORT_WC_LIBS="$$($(SYNTH_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  REPORT_BC_LIBS="$$($(SYNTH_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	  REPORT_DONT_USE="$$($(SYNTH_FLOW) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')" \
 	  REPORT_ODB=$(SYNTH_RESULTS)/1_synth.odb REPORT_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
 	  REPORT_SDC=$(SYNTH_RESULTS)/1_2_yosys.sdc REPORT_FILE=$(SYNTH_WORK)/report.txt \

@@ -1,7 +1,10 @@
 `verilator_config
 
-// The assertion macros disable on !rst_ni, which Verilator counts as a
-// synchronous use of the asynchronous reset. No logic samples rst_ni.
+// Waive the data use of rst_ni. Besides resetting the flops, it gates the
+// ready outputs (s_axis_tready_o, deq_ready_o, m_axi_rready_o and
+// m_axi_bready_o), because the ports must refuse transfers during reset.
+// The integrator releases rst_ni synchronously to clk_i, and the SDC times
+// both uses. The assertion macros also disable on !rst_ni.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni'*"
 
 // The package serves every unit and the testbenches, so a build that leaves

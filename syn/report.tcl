@@ -1,7 +1,7 @@
 # Synthesis area and timing report
 
 foreach name {
-  REPORT_LIBS REPORT_ODB REPORT_NETLIST REPORT_SDC REPORT_FILE REPORT_TOP REPORT_DONT_USE
+  REPORT_WC_LIBS REPORT_BC_LIBS REPORT_ODB REPORT_NETLIST REPORT_SDC REPORT_FILE REPORT_TOP REPORT_DONT_USE
 } {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts "error: $name is not set"
@@ -22,19 +22,23 @@ set path_count 10
 set max_fanout 16
 set path_search 20000
 
-# Read the slow corner and the netlist
+# Read the slow and fast corners and the netlist
 # The database is read flat, because the resizer does not yet work on a
 # hierarchical one. Units are found from the instance paths instead.
-puts "report: reading the WC libraries"
-foreach lib $::env(REPORT_LIBS) {
-  read_liberty $lib
+set corners {WC BC}
+define_corners {*}$corners
+foreach corner $corners {
+  puts "report: reading the $corner libraries"
+  foreach lib $::env(REPORT_${corner}_LIBS) {
+    read_liberty -corner $corner $lib
+  }
 }
 puts "report: reading $::env(REPORT_ODB)"
 read_db $::env(REPORT_ODB)
 read_sdc $::env(REPORT_SDC)
 
-# Time data pins only, because the reset has no buffer tree before placement.
-set sta_recovery_removal_checks_enabled 0
+# Time the reset pins of the flops
+set sta_recovery_removal_checks_enabled 1
 
 # Map every cell to its source line
 # Yosys writes a src attribute above each cell it can trace to the RTL. The
@@ -142,6 +146,28 @@ proc logic_levels {path} {
   return $levels
 }
 
+# Find the worst path of one check at one corner
+# Setup and hold are the paths captured by clk_i, and recovery and removal
+# those of the asynchronous group. Each search frees the paths of the last.
+proc check_paths {check corner count args} {
+  set delay [expr {$check in {setup recovery} ? "max" : "min"}]
+  set group [expr {$check in {setup hold} ? "clk_i" : "asynchronous"}]
+  return [find_timing_paths -path_delay $delay -scenes $corner -path_group $group \
+    -group_path_count $count -endpoint_path_count 1 -sort_by_slack {*}$args]
+}
+
+# Give the worst slack and the failing endpoints (up to the search limit)
+proc worst_check {check corner} {
+  global path_search
+  set paths [check_paths $check $corner 1]
+  if {[llength $paths] == 0} {
+    return {}
+  }
+  set slack [get_property [lindex $paths 0] slack]
+  set failing [llength [check_paths $check $corner $path_search -slack_max -1e-3]]
+  return [list $slack $failing]
+}
+
 # Sum cells and area by unit
 puts "report: summing area"
 foreach unit [concat $units top] {
@@ -150,6 +176,7 @@ foreach unit [concat $units top] {
   set macros($unit) 0
   set macro_area($unit) 0.0
 }
+set async_flops 0
 foreach cell [get_cells *] {
   set unit [unit_of [get_full_name $cell]]
   if {![info exists cells($unit)]} {
@@ -158,6 +185,9 @@ foreach cell [get_cells *] {
   }
   set lib_cell [get_property $cell liberty_cell]
   set cell_area [get_property $lib_cell area]
+  if {[string match DFFASR* [get_name $lib_cell]]} {
+    incr async_flops
+  }
   if {[get_property $lib_cell is_memory]} {
     incr macros($unit)
     set macro_area($unit) [expr {$macro_area($unit) + $cell_area}]
@@ -172,8 +202,12 @@ puts $report "Armadale-PBM synthesis report for $top"
 puts $report ""
 puts $report "netlist: $::env(REPORT_NETLIST)"
 puts $report "constraints: $::env(REPORT_SDC)"
-puts $report "corner: WC (ASAP7 RVT SS) with the macro Liberty"
-puts $report [format "clock: clk_i %.0f ps" [get_property [get_clocks clk_i] period]]
+puts $report "corners: WC (ASAP7 RVT SS) and BC (ASAP7 RVT FF), each with the\
+  single macro Liberty"
+puts $report [format "clock: clk_i %.0f ps, ideal (no clock tree before placement)" \
+  [get_property [get_clocks clk_i] period]]
+puts $report "port delays: maximum for setup and recovery, minimum for hold and\
+  removal, from the SDC"
 puts $report "wires: none (netlist before placement, buffered as below)"
 
 # Area table
@@ -213,7 +247,8 @@ foreach unit [concat $units top] {
 # points only steer the trees. No wire parasitics are estimated, so the
 # delays are those of the cells alone, as in the unbuffered netlist.
 puts "report: buffering high-fanout nets"
-set unbuffered_slack [worst_slack -max]
+set unbuffered_slack [lindex [worst_check setup WC] 0]
+set unbuffered_recovery [lindex [worst_check recovery WC] 0]
 set block [ord::get_db_block]
 set instances [$block getInsts]
 set before [llength $instances]
@@ -240,19 +275,84 @@ puts $report "The ports are buffered and repair_design builds buffer trees for\
 puts $report ""
 puts $report "buffers inserted: $inserted"
 puts $report [format "worst setup slack before buffering: %.1f ps" $unbuffered_slack]
+if {$unbuffered_recovery ne ""} {
+  puts $report [format "worst recovery slack before buffering: %.1f ps (one\
+    port buffer drives the whole reset net)" $unbuffered_recovery]
+}
 
 # Slack summary
+# The reset is timed through the buffer tree that repair_design built, with
+# no wire delay, like every other net here.
 puts "report: timing"
 puts $report ""
-puts $report "## Worst setup slack"
+puts $report "## Worst slack by corner"
 puts $report ""
-puts $report [format "worst setup slack: %.1f ps" [worst_slack -max]]
-puts $report [format "total negative slack: %.1f ps" [total_negative_slack -max]]
-puts $report "failing setup endpoints: [sta::endpoint_violation_count max]"
+puts $report "asynchronous reset flops: $async_flops"
+puts $report ""
+set details {}
+foreach check {setup hold recovery removal} {
+  foreach corner $corners {
+    set found [worst_check $check $corner]
+    if {$found eq ""} {
+      puts $report "$check $corner: no path"
+      continue
+    }
+    lassign $found slack failing
+    puts $report [format "%s %s: worst %.1f ps, %d failing endpoints" \
+      $check $corner $slack $failing]
+    if {$check ne "setup"} {
+      lappend details [list $check $corner]
+    }
+  }
+}
+foreach corner $corners {
+  foreach delay {max min} {
+    puts $report [format "total negative slack %s %s: %.1f ps" $delay $corner \
+      [total_negative_slack -corner $corner -$delay]]
+  }
+}
+
+# Reset used as data
+puts $report ""
+puts $report "## Reset paths"
+puts $report ""
+puts $report "Setup at WC and hold at BC of the worst path from rst_ni to each\
+  output port, and to the data pins of the registers."
+puts $report ""
+array set reset_min {}
+foreach path [find_timing_paths -from [get_ports rst_ni] -path_delay min -scenes BC \
+  -path_group clk_i -group_path_count $path_search -endpoint_path_count 1] {
+  set end [get_full_name [get_property $path endpoint]]
+  if {[get_ports -quiet $end] ne ""} {
+    set reset_min($end) [get_property $path slack]
+  }
+}
+set register_slack ""
+set register_ends 0
+foreach path [find_timing_paths -from [get_ports rst_ni] -path_delay max -scenes WC \
+  -path_group clk_i -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack] {
+  set end [get_full_name [get_property $path endpoint]]
+  set slack [get_property $path slack]
+  if {[get_ports -quiet $end] ne ""} {
+    puts $report [format "rst_ni to %s: setup WC %.1f ps, hold BC %s" $end $slack \
+      [expr {[info exists reset_min($end)] ? [format "%.1f ps" $reset_min($end)] : "no path"}]]
+  } else {
+    incr register_ends
+    if {$register_slack eq ""} {
+      set register_slack $slack
+    }
+  }
+}
+if {$register_slack eq ""} {
+  puts $report "rst_ni to register data pins: no path"
+} else {
+  puts $report [format "rst_ni to register data pins: setup WC %.1f ps, %d endpoints" \
+    $register_slack $register_ends]
+}
 
 # Keep the worst path of each register pair
-set paths [find_timing_paths -path_delay max -group_path_count $path_search \
-  -endpoint_path_count 1 -sort_by_slack]
+set paths [find_timing_paths -path_delay max -scenes WC -path_group clk_i \
+  -group_path_count $path_search -endpoint_path_count 1 -sort_by_slack]
 set kept {}
 array set seen {}
 set pairs 0
@@ -270,8 +370,8 @@ foreach path $paths {
 puts $report ""
 puts $report "## Worst setup paths"
 puts $report ""
-puts $report "The worst path of each pair of start and end registers, among the\
-  $path_search worst endpoints, for the $path_count worst pairs."
+puts $report "The worst WC path of each pair of start and end registers, among\
+  the $path_search worst endpoints, for the $path_count worst pairs."
 puts $report ""
 puts $report "register pairs: $pairs"
 puts $report "paths listed: [llength $kept]"
@@ -295,4 +395,19 @@ close $report
 sta::redirect_file_append_begin $::env(REPORT_FILE)
 sta::report_path_ends $kept
 sta::redirect_file_end
+
+# Worst hold, recovery and removal paths
+set report [open $::env(REPORT_FILE) a]
+puts $report ""
+puts $report "## Check details"
+puts $report ""
+puts $report "paths detailed: [llength $details]"
+puts $report ""
+close $report
+foreach detail $details {
+  set path [check_paths {*}$detail 1]
+  sta::redirect_file_append_begin $::env(REPORT_FILE)
+  sta::report_path_ends $path
+  sta::redirect_file_end
+}
 puts "report: wrote $::env(REPORT_FILE)"
