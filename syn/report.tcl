@@ -202,8 +202,8 @@ puts $report "Armadale-PBM synthesis report for $top"
 puts $report ""
 puts $report "netlist: $::env(REPORT_NETLIST)"
 puts $report "constraints: $::env(REPORT_SDC)"
-puts $report "corners: WC (ASAP7 RVT SS) and BC (ASAP7 RVT FF), each with the\
-  single macro Liberty"
+puts $report "corners: WC (ASAP7 RVT SS) and BC (ASAP7 RVT FF), both with the\
+  one macro Liberty"
 puts $report [format "clock: clk_i %.0f ps, ideal (no clock tree before placement)" \
   [get_property [get_clocks clk_i] period]]
 puts $report "port delays: maximum for setup and recovery, minimum for hold and\

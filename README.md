@@ -89,8 +89,8 @@ the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
 | `make test` | Builds and runs every test listed in a `tests.toml` under `dv/`, in parallel, and ends with `summary: N passed, M failed` |
 | `make mutants` | Applies each row of the mutant table to a copy of the tree and runs its test |
 | `make model` | Runs the Murphi models in `model/`, outside CI |
-| `make synth` | Synthesizes the full-size design for ASAP7 and times it at the slow corner, or one unit on its own with `SYNTH_TOP=pbm_replenish` (any module name), and writes `build/synth/TOP/report.txt` |
-| `make synth-report` | Buffers and times the netlist of the last `make synth` run again, with the same `SYNTH_TOP` |
+| `make synth` | Synthesizes the full-size design for ASAP7, or one unit on its own with `SYNTH_TOP=pbm_replenish` (any module name), runs `make synth-report` on it and writes `build/synth/TOP/report.txt` |
+| `make synth-report` | Buffers the netlist of the last `make synth` run (same `SYNTH_TOP`) and times setup, hold, recovery and removal at the slow (WC) and fast (BC) corners with ideal clocks and no wires, and fails on any negative slack or missing report section |
 | `make format`, `make format-check` | Formats the RTL with Verible, or checks it |
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make mutants` and `make test`
