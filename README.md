@@ -149,20 +149,25 @@ contract allows, write acceptance at its stall limit).
 
 ### Synthesis by unit
 
-`make synth SYNTH_TOP=NAME` synthesizes one module on its own, with 750 ps of
-the clock taken by the logic outside each input and each output port. Before
-timing, the report buffers the ports and every net over 16 loads or over the
-Liberty slew and capacitance limits with `repair_design`, and adds no wire
-delay, so these figures come before placement. Cells and area count standard
-cells before buffering, and the register-file macros are listed apart.
+`make synth SYNTH_TOP=NAME` synthesizes one module on its own, with 750 ps
+of the clock taken by the logic outside each input and each output port.
+Before timing, the report buffers the ports and every net over 16 loads or
+over the Liberty slew and capacitance limits with `repair_design`, and adds
+no wire delay, so these figures come before placement. Cells and area count
+standard cells before buffering, and the register-file macros are listed
+apart. The table gives setup slack at the slow corner. The `pbm_ingress`,
+`pbm_lookahead`, `pbm_mem_port`, `pbm_regs` and `pbm_top` rows come from the
+current report, which also times hold, recovery and removal at both corners
+and times `rst_ni` like any other input. The other rows come from an earlier
+report that left `rst_ni` untimed.
 
 | `SYNTH_TOP` | Worst setup slack | Cells | Area (µm²) | Macros (µm²) | Worst path |
 |---|---|---|---|---|---|
-| `pbm_ingress` | +426.3 ps | 93,843 | 9,953 | 676 (186,027) | `flush_i` to `flush_quiet_o`, 10 levels |
-| `pbm_lookahead` | +325.0 ps | 13,421 | 1,864 | 48 (13,209) | `stage_queue_q` through the claim count's known flag and the classification to `flush_quiet_o`, 18 levels |
+| `pbm_ingress` | +466.4 ps | 54,580 | 7,238 | 676 (186,027) | `flush_i` to `flush_quiet_o`, 9 levels |
+| `pbm_lookahead` | +336.4 ps | 12,565 | 1,806 | 48 (13,209) | `stage_queue_q` to `flush_quiet_o`, 20 levels |
 | `pbm_page_alloc` | +426.5 ps | 44,297 | 5,439 | 260 (71,549) | `read_retired_i` to `page_req_ready_o`, 14 levels |
 | `pbm_head_egress` | +281.4 ps | 186,612 | 21,938 | 624 (171,717) | `landing_valid_i` to the write address pins of cell RAM half 1, 15 levels, about 1,020 ps of it the buffer tree to 272 macros |
-| `pbm_mem_port` | +888.5 ps | 37,633 | 5,609 | 3 (826) | the registered block size through the last-beat check to `read_cmd_ready_o`, 17 levels |
+| `pbm_mem_port` | +711.5 ps | 37,633 | 5,609 | 3 (826) | `rst_ni` to `m_axi_rready_o`, 6 levels |
 | `pbm_regs` | +543.8 ps | 5,393 | 804 | none | `pwrite_i` to `flush_queue_o`, 8 levels |
 | `pbm_replenish` | **-873.5 ps** | 176,032 | 22,684 | 42 (11,558) | the policy bit of `cfg_i` through the winner select, the decision's deficit read and the over-target check to `grant_valid_o`, 41 levels |
 | `pbm_tail_writer` | +179.1 ps | 200,373 | 24,769 | 74 (20,364) | `cfg_i` through the write buffer and the writeback go to a known-bit flop of the picked counter, 38 levels |
