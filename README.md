@@ -142,7 +142,8 @@ contract allows, write acceptance at its stall limit).
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 422,950 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8 | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
-| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design +73.2 ps before placement, no failing endpoint, 672,445 standard cells and 1,727 register-file macros, 562,366 µm² in all (87,116 of it standard cells); the run took 43 min 28 s. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
+| Setup slack, cell count and area at 400 MHz, slow and fast corners | slack at least 0 | full design +73.2 ps at WC and +762.5 ps at BC before placement, no failing endpoint, 672,445 standard cells and 1,727 register-file macros, 562,366 µm² in all (87,116 of it standard cells); the run took 60 min 9 s while other jobs shared the 8 cores. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
+| Hold, recovery and removal slack at 400 MHz, slow and fast corners | slack at least 0 | full design before placement with ideal clocks: hold **-2.0 ps** at BC (302 failing endpoints, 554.8 ps in all, the worst a flop that drives a register-file macro's write data pin with no cell between, against the macro's 50 ps hold time) and +47.8 ps at WC, recovery +1,246.6 and +1,513.6 ps and removal +151.2 and +101.1 ps at WC and BC. The paths from `rst_ni` to `s_axis_tready_o`, `deq_ready_o`, `m_axi_rready_o`, `m_axi_bready_o` and 2,325 register data pins meet setup at WC (+495.2 ps or more) and the four ports meet hold at BC (+207.7 ps or more). See Known issues | `make synth` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 28 killed by their tests, 1 waived (M12) and 1 without a killing test (M42), see Known issues | `make mutants`, `dv/mutants/run.py --against` |
 | CI wall time | under 30 minutes on 8 cores | **45 min 37 s** for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 66 s, elab 149 s, mutants 1,559 s and tests 2,736 s, side by side), with 236 runs passing and 16 known failures; over the target (see Known issues) | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
