@@ -89,8 +89,8 @@ the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
 | `make test` | Builds and runs every test listed in a `tests.toml` under `dv/`, in parallel, and ends with `summary: N passed, M failed` |
 | `make mutants` | Applies each row of the mutant table to a copy of the tree and runs its test |
 | `make model` | Runs the Murphi models in `model/`, outside CI |
-| `make synth` | Synthesizes the full-size design for ASAP7 and times it at the slow corner, or one unit on its own with `SYNTH_TOP=pbm_replenish` (any module name), and writes `build/synth/TOP/report.txt` |
-| `make synth-report` | Buffers and times the netlist of the last `make synth` run again, with the same `SYNTH_TOP` |
+| `make synth` | Synthesizes the full-size design for ASAP7, or one unit on its own with `SYNTH_TOP=pbm_replenish` (any module name), runs `make synth-report` on it and writes `build/synth/TOP/report.txt` |
+| `make synth-report` | Buffers the netlist of the last `make synth` run (same `SYNTH_TOP`) and times setup, hold, recovery and removal at the slow (WC) and fast (BC) corners with ideal clocks and no wires, and fails on any negative slack or missing report section |
 | `make format`, `make format-check` | Formats the RTL with Verible, or checks it |
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make mutants` and `make test`
@@ -142,27 +142,33 @@ contract allows, write acceptance at its stall limit).
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 422,950 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8 | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
-| Setup slack, cell count and area at 400 MHz, slow corner | slack at least 0 | full design +73.2 ps before placement, no failing endpoint, 672,445 standard cells and 1,727 register-file macros, 562,366 µm² in all (87,116 of it standard cells); the run took 43 min 28 s. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
+| Setup slack, cell count and area at 400 MHz, slow and fast corners | slack at least 0 | full design +73.2 ps at WC and +762.5 ps at BC before placement, no failing endpoint, 672,445 standard cells and 1,727 register-file macros, 562,366 µm² in all (87,116 of it standard cells); the run took 60 min 9 s while other jobs shared the 8 cores. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
+| Hold, recovery and removal slack at 400 MHz, slow and fast corners | slack at least 0 | full design before placement with ideal clocks: hold **-2.0 ps** at BC (302 failing endpoints, 554.8 ps in all, the worst a flop that drives a register-file macro's write data pin with no cell between, against the macro's 50 ps hold time) and +47.8 ps at WC, recovery +1,246.6 and +1,513.6 ps and removal +151.2 and +101.1 ps at WC and BC. The paths from `rst_ni` to `s_axis_tready_o`, `deq_ready_o`, `m_axi_rready_o`, `m_axi_bready_o` and 2,325 register data pins meet setup at WC (+495.2 ps or more) and the four ports meet hold at BC (+207.7 ps or more). See Known issues | `make synth` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 28 killed by their tests, 1 waived (M12) and 1 without a killing test (M42), see Known issues | `make mutants`, `dv/mutants/run.py --against` |
 | CI wall time | under 30 minutes on 8 cores | **45 min 37 s** for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 66 s, elab 149 s, mutants 1,559 s and tests 2,736 s, side by side), with 236 runs passing and 16 known failures; over the target (see Known issues) | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ### Synthesis by unit
 
-`make synth SYNTH_TOP=NAME` synthesizes one module on its own, with 750 ps of
-the clock taken by the logic outside each input and each output port. Before
-timing, the report buffers the ports and every net over 16 loads or over the
-Liberty slew and capacitance limits with `repair_design`, and adds no wire
-delay, so these figures come before placement. Cells and area count standard
-cells before buffering, and the register-file macros are listed apart.
+`make synth SYNTH_TOP=NAME` synthesizes one module on its own, with 750 ps
+of the clock taken by the logic outside each input and each output port.
+Before timing, the report buffers the ports and every net over 16 loads or
+over the Liberty slew and capacitance limits with `repair_design`, and adds
+no wire delay, so these figures come before placement. Cells and area count
+standard cells before buffering, and the register-file macros are listed
+apart. The table gives setup slack at the slow corner. The `pbm_ingress`,
+`pbm_lookahead`, `pbm_mem_port`, `pbm_regs` and `pbm_top` rows come from the
+current report, which also times hold, recovery and removal at both corners
+and times `rst_ni` like any other input. The other rows come from an earlier
+report that left `rst_ni` untimed.
 
 | `SYNTH_TOP` | Worst setup slack | Cells | Area (µm²) | Macros (µm²) | Worst path |
 |---|---|---|---|---|---|
-| `pbm_ingress` | +426.3 ps | 93,843 | 9,953 | 676 (186,027) | `flush_i` to `flush_quiet_o`, 10 levels |
-| `pbm_lookahead` | +325.0 ps | 13,421 | 1,864 | 48 (13,209) | `stage_queue_q` through the claim count's known flag and the classification to `flush_quiet_o`, 18 levels |
+| `pbm_ingress` | +466.4 ps | 54,580 | 7,238 | 676 (186,027) | `flush_i` to `flush_quiet_o`, 9 levels |
+| `pbm_lookahead` | +336.4 ps | 12,565 | 1,806 | 48 (13,209) | `stage_queue_q` to `flush_quiet_o`, 20 levels |
 | `pbm_page_alloc` | +426.5 ps | 44,297 | 5,439 | 260 (71,549) | `read_retired_i` to `page_req_ready_o`, 14 levels |
 | `pbm_head_egress` | +281.4 ps | 186,612 | 21,938 | 624 (171,717) | `landing_valid_i` to the write address pins of cell RAM half 1, 15 levels, about 1,020 ps of it the buffer tree to 272 macros |
-| `pbm_mem_port` | +888.5 ps | 37,633 | 5,609 | 3 (826) | the registered block size through the last-beat check to `read_cmd_ready_o`, 17 levels |
+| `pbm_mem_port` | +711.5 ps | 37,633 | 5,609 | 3 (826) | `rst_ni` to `m_axi_rready_o`, 6 levels |
 | `pbm_regs` | +543.8 ps | 5,393 | 804 | none | `pwrite_i` to `flush_queue_o`, 8 levels |
 | `pbm_replenish` | **-873.5 ps** | 176,032 | 22,684 | 42 (11,558) | the policy bit of `cfg_i` through the winner select, the decision's deficit read and the over-target check to `grant_valid_o`, 41 levels |
 | `pbm_tail_writer` | +179.1 ps | 200,373 | 24,769 | 74 (20,364) | `cfg_i` through the write buffer and the writeback go to a known-bit flop of the picked counter, 38 levels |
