@@ -618,8 +618,12 @@ in the fourth, and in the fifth is checked against picks of the same queue in
 the last two cycles and transfers and credit grants in the last one. A
 transfer or credit grant of the queue in the third cycle reaches the RAMs a
 cycle late, so the size read takes it from the queue state's flops, and a
-queue can transfer every two cycles. A dropped queue stays ready and comes
-round again.
+queue can transfer every two cycles. A dropped writeback pick stays ready
+and comes round again. A transfer held back in the fifth cycle by a grant
+decision, a same-queue event, a full append ring or a full job queue is read
+again in the next cycle in place of the find-first pick, which waits a
+cycle. Its queue so tries every three cycles until it goes or its size is
+zero, instead of waiting for the find-first to come round.
 
 .. list-table::
    :header-rows: 1
@@ -632,16 +636,17 @@ round again.
        ahead takes a write record and b entries of the copy buffer, lowers
        the unwritten count by b and queues an ``APPEND`` page request. No
        pick goes in the cycle of a failed append, which starts a 16-cycle
-       back-off. At most four picked blocks wait for their first pop. In the
-       lookahead modes, while a transfer or claim read is outstanding or a
-       transfer is about to go, none may wait, or one above
+       back-off. At most four picked blocks wait for their first pop.
+       In the lookahead modes, while a transfer or claim read is outstanding
+       or a transfer is about to go, none may wait, or one above
        ``HIGH_WATERMARK``, so transfers are not queued behind writeback.
        Low-latency mode moves cells to the head ahead of grants in most
        cycles and keeps the four.
    * - Transfer pick
      - ready bits, group stage, select stage, counter read, sizing. The size
        is the credit, limited by the unwritten count and by the append ring's
-       free entries less 16 kept for a claimed block.
+       free entries less 16 kept for a claimed block. A held-back transfer
+       re-enters at the counter read.
    * - Decision
      - select, then decide. Select takes a replayed operation, else a grant
        from the 8-entry grant FIFO, else the head write record's retirement,

@@ -15,6 +15,7 @@ module pbm_find_first #(
     input logic clear_i,
 
     input logic [WIDTH-1:0] request_i,
+    input logic             hold_i,
 
     output logic                  pick_valid_o,
     output logic [INDEX_BITS-1:0] pick_index_o
@@ -122,6 +123,8 @@ module pbm_find_first #(
   end
 
   // Pipeline registers and pointers
+  // While hold_i is high the pick is not taken, so it stays and the pointers
+  // stay with it. The group stage follows the requests.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_any_q     <= '0;
@@ -143,13 +146,15 @@ module pbm_find_first #(
         member_pointer_q[g] <= '0;
       end
     end else begin
-      group_any_q  <= group_any_d;
-      last_valid_q <= select_valid;
-      pick_valid_q <= select_valid;
+      group_any_q <= group_any_d;
       for (int unsigned g = 0; g < GROUPS; g++) begin
         member_index_q[g] <= member_index_d[g];
       end
-      if (select_valid) begin
+      if (!hold_i) begin
+        last_valid_q <= select_valid;
+        pick_valid_q <= select_valid;
+      end
+      if (select_valid && !hold_i) begin
         last_group_q                   <= select_group;
         group_pointer_q                <= select_group + 1'b1;
         member_pointer_q[select_group] <= select_member + 1'b1;

@@ -109,6 +109,11 @@ module pbm_tail_picks
   logic grantless_next;
   logic transfer_flushing;
   logic transfer_go;
+  logic transfer_retry;
+  logic retry_valid_q;
+  queue_t retry_queue_q;
+  logic size_pick_valid;
+  queue_t size_pick_queue;
 
   // Same-queue events of the last two cycles
   logic last_pick_valid_q;
@@ -135,6 +140,7 @@ module pbm_tail_picks
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .request_i   (writeback_ready_i),
+      .hold_i      (1'b0),
       .pick_valid_o(writeback_pick_valid),
       .pick_index_o(writeback_pick_queue)
   );
@@ -189,9 +195,19 @@ module pbm_tail_picks
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .request_i   (transfer_ready_i),
+      .hold_i      (retry_valid_q),
       .pick_valid_o(transfer_pick_valid),
       .pick_index_o(transfer_pick_queue)
   );
+
+  // Retry a held-back transfer
+  // A transfer that a grant decision, a same-queue event, a full append ring
+  // or a full job queue holds back is read again in the next cycle in place
+  // of the find-first pick, which waits. Its queue so tries every three
+  // cycles until it goes or its size is zero, and does not wait for a lap of
+  // the find-first.
+  assign size_pick_valid = retry_valid_q || transfer_pick_valid;
+  assign size_pick_queue = retry_valid_q ? retry_queue_q : transfer_pick_queue;
 
   // Size the transfer from the counters read one cycle earlier
   // Credit moves as many cells as it covers. A low-latency queue with
@@ -238,6 +254,9 @@ module pbm_tail_picks
   assign transfer_go = transfer2_valid_q && transfer2_cells_q != '0 && ring_available_i != '0
       && !transfer_conflict
       && !transfer_flushing && !grant_deciding_i && cell_job_ready_i && !clear_i;
+  assign transfer_retry = transfer2_valid_q && transfer2_cells_q != '0
+      && !transfer_go
+      && !transfer_flushing && !clear_i;
 
   // Pick pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,6 +265,8 @@ module pbm_tail_picks
       pick1_queue_q         <= '0;
       size_valid_q          <= 1'b0;
       size_queue_q          <= '0;
+      retry_valid_q         <= 1'b0;
+      retry_queue_q         <= '0;
       transfer2_valid_q     <= 1'b0;
       transfer2_queue_q     <= '0;
       transfer2_cells_q     <= '0;
@@ -266,8 +287,10 @@ module pbm_tail_picks
     end else begin
       pick1_valid_q <= writeback_pick_valid && !clear_i;
       pick1_queue_q <= writeback_pick_queue;
-      size_valid_q <= transfer_pick_valid && !clear_i;
-      size_queue_q <= transfer_pick_queue;
+      size_valid_q <= size_pick_valid && !clear_i;
+      size_queue_q <= size_pick_queue;
+      retry_valid_q <= transfer_retry;
+      retry_queue_q <= transfer2_queue_q;
       transfer2_valid_q <= size_valid_q && !clear_i;
       transfer2_queue_q <= size_queue_q;
       transfer2_cells_q     <= (transfer_cells > credit_t'(RING_ENTRIES))
@@ -303,7 +326,7 @@ module pbm_tail_picks
 
   // Outputs
   assign writeback_read_queue_o = writeback_pick_queue;
-  assign transfer_read_queue_o = transfer_pick_queue;
+  assign transfer_read_queue_o = size_pick_queue;
   assign pick_go_o = pick_go;
   assign pick_queue_o = pick1_queue_q;
   assign transfer_go_o = transfer_go;
@@ -314,10 +337,11 @@ module pbm_tail_picks
   assign release_wait_o = transfer_waiting && !above_high_i;
 
   assign match_o = (pick1_valid_q && pick1_queue_q == flush_i.queue)
+      || (retry_valid_q && retry_queue_q == flush_i.queue)
       || (size_valid_q && size_queue_q == flush_i.queue)
       || (transfer2_valid_q && transfer2_queue_q == flush_i.queue);
   assign idle_o = !pick1_valid_q && !size_valid_q && !transfer2_valid_q && !writeback_pick_valid
-      && !transfer_pick_valid;
+      && !transfer_pick_valid && !retry_valid_q;
 
   // Assertions
   `PBM_ASSERT(ahead_range_a, ahead_q <= ahead_t'(WRITE_AHEAD))
