@@ -637,11 +637,13 @@ zero, instead of waiting for the find-first to come round.
        the unwritten count by b and queues an ``APPEND`` page request. No
        pick goes in the cycle of a failed append, which starts a 16-cycle
        back-off. At most four picked blocks wait for their first pop.
-       In the lookahead modes, while a transfer or claim read is outstanding
-       or a transfer is about to go, none may wait, or one above
-       ``HIGH_WATERMARK``, so transfers are not queued behind writeback.
-       Low-latency mode moves cells to the head ahead of grants in most
-       cycles and keeps the four.
+       While a cell read of a credit transfer is outstanding or a credit
+       transfer is about to go, none may wait, or one above
+       ``HIGH_WATERMARK``, so credit transfers are not queued behind
+       writeback. Transfer reads are served in job order, so a count of the
+       outstanding cell reads up to the last credit transfer's tells this.
+       Grantless transfers, which low-latency mode makes in most cycles, do
+       not hold writeback.
    * - Transfer pick
      - ready bits, group stage, select stage, counter read, sizing. The size
        is the credit, limited by the unwritten count and by the append ring's

@@ -91,6 +91,8 @@ module pbm_tail_picks
   ahead_t ahead_q;
   ahead_t ahead_limit;
   ring_count_t cell_reads_q;
+  ring_count_t cell_reads_next;
+  ring_count_t owed_reads_q;
   logic transfer_waiting;
 
   // Transfer picks
@@ -157,18 +159,22 @@ module pbm_tail_picks
       || (last_credit_valid_q && last_credit_queue_q == pick1_queue_q);
   assign pick_flushing = flushing(pick1_queue_q);
 
-  // Give transfers the tail read port
+  // Give credit transfers the tail read port
   // The port runs nearly full at line rate and serves its jobs in order, so
   // transfers that share it evenly with writeback fall hundreds of cycles
   // behind their grants. Writeback has only to keep pace with arrivals over
-  // time, so no block is picked while a cell read of a transfer or claim is
-  // outstanding or a transfer is about to go. Above the high watermark one
-  // block may still run ahead, so writeback never stops outright there.
-  // Low-latency mode is left out. Its queues with nothing in DRAM move cells
-  // to the head without a grant in almost every cycle, and held writeback
-  // then let a hot spot overflow the tail.
-  assign transfer_waiting = !grantless_i
-      && (cell_reads_q != '0 || (transfer2_valid_q && transfer2_cells_q != '0));
+  // time, so no block is picked while a cell read of a credit transfer is
+  // outstanding or a credit transfer is about to go. Above the high
+  // watermark one block may still run ahead, so writeback never stops
+  // outright there. Grantless transfers do not hold writeback: low-latency
+  // queues with nothing in DRAM make one in almost every cycle, which would
+  // stop writeback under a hot spot. Transfer reads are served in the order
+  // of their jobs, so the owed count is the outstanding cell reads up to and
+  // including the last credit transfer's.
+  assign cell_reads_next = cell_reads_q + (cell_job_valid_i ? cell_job_cells_i : '0)
+      - ring_count_t'(cell_data_valid_i);
+  assign transfer_waiting = owed_reads_q != '0
+      || (transfer2_valid_q && transfer2_credit_q && transfer2_cells_q != '0);
 
   always_comb begin
     ahead_limit = ahead_t'(WRITE_AHEAD);
@@ -284,6 +290,7 @@ module pbm_tail_picks
       backoff_q             <= '0;
       ahead_q               <= '0;
       cell_reads_q          <= '0;
+      owed_reads_q          <= '0;
     end else begin
       pick1_valid_q <= writeback_pick_valid && !clear_i;
       pick1_queue_q <= writeback_pick_queue;
@@ -309,10 +316,15 @@ module pbm_tail_picks
       if (clear_i) begin
         ahead_q      <= '0;
         cell_reads_q <= '0;
+        owed_reads_q <= '0;
       end else begin
         ahead_q <= ahead_q + ahead_t'(pick_go) - ahead_t'(write_start_i) - ahead_t'(append_fail_i);
-        cell_reads_q <= cell_reads_q + (cell_job_valid_i ? cell_job_cells_i : '0)
-            - ring_count_t'(cell_data_valid_i);
+        cell_reads_q <= cell_reads_next;
+        if (cell_job_valid_i && transfer2_credit_q) begin
+          owed_reads_q <= cell_reads_next;
+        end else if (cell_data_valid_i && owed_reads_q != '0) begin
+          owed_reads_q <= owed_reads_q - 1'b1;
+        end
       end
       // A failed append means no page was free, so picks pause for a while
       // rather than repeat the request at once.
@@ -346,6 +358,7 @@ module pbm_tail_picks
   // Assertions
   `PBM_ASSERT(ahead_range_a, ahead_q <= ahead_t'(WRITE_AHEAD))
   `PBM_ASSERT(cell_reads_range_a, cell_reads_q <= ring_count_t'(RING_ENTRIES))
+  `PBM_ASSERT(owed_reads_range_a, owed_reads_q <= cell_reads_q)
   `PBM_ASSERT_NEVER(cell_reads_underflow_a, cell_data_valid_i && cell_reads_q == '0)
   `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start_i) + ahead_t'(append_fail_i))
   `PBM_COVER(grantless_c, transfer_go && !transfer2_credit_q)
