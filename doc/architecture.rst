@@ -620,10 +620,9 @@ transfer or credit grant of the queue in the third cycle reaches the RAMs a
 cycle late, so the size read takes it from the queue state's flops, and a
 queue can transfer every two cycles. A dropped writeback pick stays ready
 and comes round again. A transfer held back in the fifth cycle by a grant
-decision, a same-queue event, a full append ring or a full job queue, and a
-credit transfer cut short by the free append ring entries, is read again in
-the next cycle in place of the find-first pick, which waits a cycle. Its
-queue so tries every three cycles until its credit is spent or its size is
+decision, a same-queue event, a full append ring or a full job queue is read
+again in the next cycle in place of the find-first pick, which waits a
+cycle. Its queue so tries every three cycles until it goes or its size is
 zero, instead of waiting for the find-first to come round.
 
 .. list-table::
@@ -648,8 +647,8 @@ zero, instead of waiting for the find-first to come round.
    * - Transfer pick
      - ready bits, group stage, select stage, counter read, sizing. The size
        is the credit, limited by the unwritten count and by the append ring's
-       free entries less 16 kept for a claimed block. A held-back transfer,
-       or a credit transfer cut short, re-enters at the counter read.
+       free entries less 16 kept for a claimed block. A held-back transfer
+       re-enters at the counter read.
    * - Decision
      - select, then decide. Select takes a replayed operation, else a grant
        from the 8-entry grant FIFO, else the head write record's retirement,

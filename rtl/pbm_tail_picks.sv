@@ -206,12 +206,11 @@ module pbm_tail_picks
       .pick_index_o(transfer_pick_queue)
   );
 
-  // Retry a held-back or cut-short transfer
+  // Retry a held-back transfer
   // A transfer that a grant decision, a same-queue event, a full append ring
-  // or a full job queue holds back, and a credit transfer cut short by the
-  // free append ring entries, is read again in the next cycle in place of the
-  // find-first pick, which waits. Its queue so tries every three cycles until
-  // its credit is spent or its size is zero, and does not wait for a lap of
+  // or a full job queue holds back is read again in the next cycle in place
+  // of the find-first pick, which waits. Its queue so tries every three
+  // cycles until it goes or its size is zero, and does not wait for a lap of
   // the find-first.
   assign size_pick_valid = retry_valid_q || transfer_pick_valid;
   assign size_pick_queue = retry_valid_q ? retry_queue_q : transfer_pick_queue;
@@ -262,7 +261,7 @@ module pbm_tail_picks
       && !transfer_conflict
       && !transfer_flushing && !grant_deciding_i && cell_job_ready_i && !clear_i;
   assign transfer_retry = transfer2_valid_q && transfer2_cells_q != '0
-      && (!transfer_go || (transfer2_credit_q && transfer_count != transfer2_cells_q))
+      && !transfer_go
       && !transfer_flushing && !clear_i;
 
   // Pick pipeline registers
