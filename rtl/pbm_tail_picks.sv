@@ -91,6 +91,8 @@ module pbm_tail_picks
   ahead_t ahead_q;
   ahead_t ahead_limit;
   ring_count_t cell_reads_q;
+  ring_count_t cell_reads_next;
+  ring_count_t owed_reads_q;
   logic transfer_waiting;
 
   // Transfer picks
@@ -109,6 +111,11 @@ module pbm_tail_picks
   logic grantless_next;
   logic transfer_flushing;
   logic transfer_go;
+  logic transfer_retry;
+  logic retry_valid_q;
+  queue_t retry_queue_q;
+  logic size_pick_valid;
+  queue_t size_pick_queue;
 
   // Same-queue events of the last two cycles
   logic last_pick_valid_q;
@@ -135,6 +142,7 @@ module pbm_tail_picks
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .request_i   (writeback_ready_i),
+      .hold_i      (1'b0),
       .pick_valid_o(writeback_pick_valid),
       .pick_index_o(writeback_pick_queue)
   );
@@ -151,18 +159,22 @@ module pbm_tail_picks
       || (last_credit_valid_q && last_credit_queue_q == pick1_queue_q);
   assign pick_flushing = flushing(pick1_queue_q);
 
-  // Give transfers the tail read port
+  // Give credit transfers the tail read port
   // The port runs nearly full at line rate and serves its jobs in order, so
   // transfers that share it evenly with writeback fall hundreds of cycles
   // behind their grants. Writeback has only to keep pace with arrivals over
-  // time, so no block is picked while a cell read of a transfer or claim is
-  // outstanding or a transfer is about to go. Above the high watermark one
-  // block may still run ahead, so writeback never stops outright there.
-  // Low-latency mode is left out. Its queues with nothing in DRAM move cells
-  // to the head without a grant in almost every cycle, and held writeback
-  // then let a hot spot overflow the tail.
-  assign transfer_waiting = !grantless_i
-      && (cell_reads_q != '0 || (transfer2_valid_q && transfer2_cells_q != '0));
+  // time, so no block is picked while a cell read of a credit transfer is
+  // outstanding or a credit transfer is about to go. Above the high
+  // watermark one block may still run ahead, so writeback never stops
+  // outright there. Grantless transfers do not hold writeback: low-latency
+  // queues with nothing in DRAM make one in almost every cycle, which would
+  // stop writeback under a hot spot. Transfer reads are served in the order
+  // of their jobs, so the owed count is the outstanding cell reads up to and
+  // including the last credit transfer's.
+  assign cell_reads_next = cell_reads_q + (cell_job_valid_i ? cell_job_cells_i : '0)
+      - ring_count_t'(cell_data_valid_i);
+  assign transfer_waiting = owed_reads_q != '0
+      || (transfer2_valid_q && transfer2_credit_q && transfer2_cells_q != '0);
 
   always_comb begin
     ahead_limit = ahead_t'(WRITE_AHEAD);
@@ -189,9 +201,19 @@ module pbm_tail_picks
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .request_i   (transfer_ready_i),
+      .hold_i      (retry_valid_q),
       .pick_valid_o(transfer_pick_valid),
       .pick_index_o(transfer_pick_queue)
   );
+
+  // Retry a held-back transfer
+  // A transfer that a grant decision, a same-queue event, a full append ring
+  // or a full job queue holds back is read again in the next cycle in place
+  // of the find-first pick, which waits. Its queue so tries every three
+  // cycles until it goes or its size is zero, and does not wait for a lap of
+  // the find-first.
+  assign size_pick_valid = retry_valid_q || transfer_pick_valid;
+  assign size_pick_queue = retry_valid_q ? retry_queue_q : transfer_pick_queue;
 
   // Size the transfer from the counters read one cycle earlier
   // Credit moves as many cells as it covers. A low-latency queue with
@@ -238,6 +260,9 @@ module pbm_tail_picks
   assign transfer_go = transfer2_valid_q && transfer2_cells_q != '0 && ring_available_i != '0
       && !transfer_conflict
       && !transfer_flushing && !grant_deciding_i && cell_job_ready_i && !clear_i;
+  assign transfer_retry = transfer2_valid_q && transfer2_cells_q != '0
+      && !transfer_go
+      && !transfer_flushing && !clear_i;
 
   // Pick pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,6 +271,8 @@ module pbm_tail_picks
       pick1_queue_q         <= '0;
       size_valid_q          <= 1'b0;
       size_queue_q          <= '0;
+      retry_valid_q         <= 1'b0;
+      retry_queue_q         <= '0;
       transfer2_valid_q     <= 1'b0;
       transfer2_queue_q     <= '0;
       transfer2_cells_q     <= '0;
@@ -263,11 +290,14 @@ module pbm_tail_picks
       backoff_q             <= '0;
       ahead_q               <= '0;
       cell_reads_q          <= '0;
+      owed_reads_q          <= '0;
     end else begin
       pick1_valid_q <= writeback_pick_valid && !clear_i;
       pick1_queue_q <= writeback_pick_queue;
-      size_valid_q <= transfer_pick_valid && !clear_i;
-      size_queue_q <= transfer_pick_queue;
+      size_valid_q <= size_pick_valid && !clear_i;
+      size_queue_q <= size_pick_queue;
+      retry_valid_q <= transfer_retry;
+      retry_queue_q <= transfer2_queue_q;
       transfer2_valid_q <= size_valid_q && !clear_i;
       transfer2_queue_q <= size_queue_q;
       transfer2_cells_q     <= (transfer_cells > credit_t'(RING_ENTRIES))
@@ -286,10 +316,15 @@ module pbm_tail_picks
       if (clear_i) begin
         ahead_q      <= '0;
         cell_reads_q <= '0;
+        owed_reads_q <= '0;
       end else begin
         ahead_q <= ahead_q + ahead_t'(pick_go) - ahead_t'(write_start_i) - ahead_t'(append_fail_i);
-        cell_reads_q <= cell_reads_q + (cell_job_valid_i ? cell_job_cells_i : '0)
-            - ring_count_t'(cell_data_valid_i);
+        cell_reads_q <= cell_reads_next;
+        if (cell_job_valid_i && transfer2_credit_q) begin
+          owed_reads_q <= cell_reads_next;
+        end else if (cell_data_valid_i && owed_reads_q != '0) begin
+          owed_reads_q <= owed_reads_q - 1'b1;
+        end
       end
       // A failed append means no page was free, so picks pause for a while
       // rather than repeat the request at once.
@@ -303,7 +338,7 @@ module pbm_tail_picks
 
   // Outputs
   assign writeback_read_queue_o = writeback_pick_queue;
-  assign transfer_read_queue_o = transfer_pick_queue;
+  assign transfer_read_queue_o = size_pick_queue;
   assign pick_go_o = pick_go;
   assign pick_queue_o = pick1_queue_q;
   assign transfer_go_o = transfer_go;
@@ -314,14 +349,16 @@ module pbm_tail_picks
   assign release_wait_o = transfer_waiting && !above_high_i;
 
   assign match_o = (pick1_valid_q && pick1_queue_q == flush_i.queue)
+      || (retry_valid_q && retry_queue_q == flush_i.queue)
       || (size_valid_q && size_queue_q == flush_i.queue)
       || (transfer2_valid_q && transfer2_queue_q == flush_i.queue);
   assign idle_o = !pick1_valid_q && !size_valid_q && !transfer2_valid_q && !writeback_pick_valid
-      && !transfer_pick_valid;
+      && !transfer_pick_valid && !retry_valid_q;
 
   // Assertions
   `PBM_ASSERT(ahead_range_a, ahead_q <= ahead_t'(WRITE_AHEAD))
   `PBM_ASSERT(cell_reads_range_a, cell_reads_q <= ring_count_t'(RING_ENTRIES))
+  `PBM_ASSERT(owed_reads_range_a, owed_reads_q <= cell_reads_q)
   `PBM_ASSERT_NEVER(cell_reads_underflow_a, cell_data_valid_i && cell_reads_q == '0)
   `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start_i) + ahead_t'(append_fail_i))
   `PBM_COVER(grantless_c, transfer_go && !transfer2_credit_q)
