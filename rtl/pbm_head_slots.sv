@@ -21,7 +21,7 @@ module pbm_head_slots
     input  logic        cell_half_i,
     output logic        prefer_half_o,
 
-    // Prefetched group for block reservations
+    // Prefetched group for block reservations, with the next one assembled behind it
     output logic                        group_ready_o,
     output slot_t [MAX_BLOCK_CELLS-1:0] group_slots_o,
     input  logic                        group_take_i,
@@ -93,10 +93,16 @@ module pbm_head_slots
   prefetch_count_t [1:0] prefetch_count;
   logic [1:0] unused_push;
 
-  // Group assembly
+  // Group assembly and the ready group
   block_cells_t fill_count_d;
   block_cells_t fill_count_q;
+  block_cells_t fill_base;
   slot_t [MAX_BLOCK_CELLS-1:0] group_slot_q;
+  slot_t [MAX_BLOCK_CELLS-1:0] ready_slot_q;
+  logic ready_valid_q;
+  block_cells_t ready_cells_q;
+  logic assembled;
+  logic move;
   logic [1:0] fill_open;
   logic first_half;
   logic fill_first;
@@ -209,31 +215,62 @@ module pbm_head_slots
     end
   end
 
-  assign release_slot_o  = release_slot_q;
+  assign release_slot_o = release_slot_q;
   assign reclaim_empty_o = (reclaim_count_q == '0) && !release_valid_q;
   assign release_valid_o = release_fire;
 
-  // Assemble the group
+  // Hand out the assembled group
+  // A reservation takes the ready group, or the assembled one while no group
+  // is ready, so back-to-back reservations need not wait for an assembly and
+  // the registered ready group adds no cycle. An assembled group that is not
+  // taken moves to the ready group, and assembly starts again at position 0
+  // in the cycle in which the assembled group leaves.
+  assign assembled = (fill_count_q == block_cells_i) && ((linked_q & link_mask) == link_mask);
+  assign move = assembled && (!ready_valid_q || group_take_i) && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      ready_valid_q <= 1'b0;
+    end else if (move) begin
+      ready_valid_q <= ready_valid_q || !group_take_i;
+    end else if (group_take_i) begin
+      ready_valid_q <= 1'b0;
+    end
+  end
+
+  // Keep the size of the ready group, since the mode can change under it before the clear
+  always_ff @(posedge clk_i) begin
+    if (move) begin
+      ready_slot_q  <= group_slot_q;
+      ready_cells_q <= fill_count_q;
+    end
+  end
+
+  assign group_ready_o = ready_valid_q || assembled;
+  assign group_slots_o = ready_valid_q ? ready_slot_q : group_slot_q;
+
+  // Assemble the next group
   // Position i of a group is taken from half i mod 2 where it can be, so the
   // beats of a block land in alternating halves. A half that has run dry is
   // replaced by the other, and each link is written to the bank of its slot.
   for (genvar h = 0; h < 2; h++) begin : g_fill_open
-    assign fill_open[h] = prefetch_valid[h] && !(cell_take_i && (cell_half_i == 1'(h))) &&
-        !group_take_i && !clear_i;
+    assign fill_open[h] = prefetch_valid[h] && !(cell_take_i && (cell_half_i == 1'(h))) && !clear_i;
   end
 
-  assign first_half = fill_open[fill_count_q[0]] ? fill_count_q[0] : !fill_count_q[0];
-  assign fill_first = (fill_count_q < block_cells_i) && (|fill_open);
-  assign fill_second = fill_first && (fill_count_q + 1'b1 < block_cells_i) &&
-      fill_open[!first_half];
+  assign fill_base   = move ? '0 : fill_count_q;
+  assign first_half  = fill_open[fill_base[0]] ? fill_base[0] : !fill_base[0];
+  assign fill_first  = (fill_base < block_cells_i) && (|fill_open);
+  assign fill_second = fill_first && (fill_base + 1'b1 < block_cells_i) && fill_open[!first_half];
 
   always_comb begin
     fill = '0;
     fill_position = '0;
     fill[first_half] = fill_first;
     fill[!first_half] = fill_second;
-    fill_position[first_half] = beat_t'(fill_count_q);
-    fill_position[!first_half] = beat_t'(fill_count_q + 1'b1);
+    fill_position[first_half] = beat_t'(fill_base);
+    fill_position[!first_half] = beat_t'(fill_base + 1'b1);
   end
 
   always_comb begin
@@ -279,15 +316,16 @@ module pbm_head_slots
     end
   end
 
+  // An assembled group has no link pending, so a move clears no new link
   always_comb begin
-    fill_count_d = fill_count_q + block_cells_t'(fill_first) + block_cells_t'(fill_second);
-    linked_d     = linked_q;
+    fill_count_d = fill_base + block_cells_t'(fill_first) + block_cells_t'(fill_second);
+    linked_d     = move ? '0 : linked_q;
     for (int h = 0; h < 2; h++) begin
       if (group_link_write[h]) begin
         linked_d[link_pick[h]] = 1'b1;
       end
     end
-    if (group_take_i || clear_i) begin
+    if (clear_i) begin
       fill_count_d = '0;
       linked_d     = '0;
     end
@@ -310,9 +348,6 @@ module pbm_head_slots
       end
     end
   end
-
-  assign group_ready_o = (fill_count_q == block_cells_i) && ((linked_q & link_mask) == link_mask);
-  assign group_slots_o = group_slot_q;
 
   // Refill each half from its free sources
   // Fresh slots come from the never-used counter until it runs out, and
@@ -436,7 +471,8 @@ module pbm_head_slots
 
   // Count free slots wherever they wait
   always_comb begin
-    free_slots_o = slot_count_t'(fill_count_q);
+    free_slots_o = slot_count_t'(fill_count_q) +
+        (ready_valid_q ? slot_count_t'(ready_cells_q) : '0);
     for (int h = 0; h < 2; h++) begin
       free_slots_o = free_slots_o + slot_count_t'(HALF_FULL - unused_q[h]) +
           slot_count_t'(ring_count_q[h]) + slot_count_t'(prefetch_count[h]) +
@@ -451,6 +487,7 @@ module pbm_head_slots
 
   `PBM_ASSERT_NEVER(cell_take_empty_a, cell_take_i && !prefetch_valid[cell_half_i])
   `PBM_ASSERT_NEVER(group_take_early_a, group_take_i && !group_ready_o)
+  `PBM_ASSERT_NEVER(group_link_after_move_a, move && (|link_pending))
   `PBM_ASSERT(group_count_range_a, fill_count_q <= block_cells_t'(MAX_BLOCK_CELLS))
   `PBM_ASSERT_NEVER(splice_clash_a, splice && link_write_busy_i[splice_bank])
   `PBM_ASSERT_NEVER(walk_read_clash_a, walk_continues && link_read_busy_i[walk_head[0]])
