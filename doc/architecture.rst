@@ -858,13 +858,15 @@ every entry in the pipeline plus the next exit, and no exit stalls. A
 ``BLOCK`` append takes a group of b slots, links it to the queue's head list
 and enters the 4-entry read command FIFO in the same cycle. Groups are
 assembled from the two per-half prefetches, two slots per cycle, and the
-b - 1 links of a group are written before it is offered. An assembled group
-that is not taken at once moves to a ready register, and the next assembly
-starts in the cycle in which a group leaves the assembly. A reservation takes
-the ready group if there is one, and the assembled group otherwise. With both
-link banks free an assembly takes b/2 + 1 cycles (3 for b = 4), fewer than
-the b cycles between grants, so reservations that queue in the append ring
-drain faster than grants arrive. The ready and assembling groups hold up to
+b - 1 links of a group are written before it is offered. A link is written
+in the cycle in which its second slot is fetched, and a link whose bank is
+taken by a list append or another link in that cycle is written later. An
+assembled group that is not taken at once moves to a ready register, and
+the next assembly starts in the cycle in which a group leaves the assembly.
+A reservation takes the ready group if there is one, and the assembled group
+otherwise. With both link banks free an assembly takes b/2 cycles (2 for
+b = 4), fewer than the b cycles between grants, so reservations that queue
+in the append ring drain faster than grants arrive. The ready and assembling groups hold up to
 2b slots that no transferred cell can take. The head SRAM has room for them
 above the head bound in every mode (4,064 + 32 = 4,096 slots in mode 1).
 
@@ -1045,7 +1047,7 @@ allocations for waits, which are not derived from a worst case.
    * - Reservation
      - ``BLOCK`` accepted, read command FIFO. The budget covers the
        assembly of a group after reservations closer together than one
-       assembly, b/2 + 1 cycles.
+       assembly, about b/2 cycles.
      - 1
      - 8
    * - AR issue

@@ -117,6 +117,12 @@ module pbm_head_slots
   logic [1:0] link_found;
   beat_t [1:0] link_pick;
   logic [1:0] group_link_write;
+  logic [1:0] fetch_link;
+  logic [1:0] fetch_link_bank;
+  beat_t [1:0] fetch_link_position;
+  slot_t [1:0] fetch_link_slot;
+  slot_t [1:0] fetch_link_next;
+  logic [1:0] fetch_link_write;
 
   // Reclaim chain
   slot_t reclaim_head_d;
@@ -301,6 +307,35 @@ module pbm_head_slots
         !(splice && (splice_bank == 1'(k))) && !clear_i;
   end
 
+  // Write the links of this cycle's fetches directly
+  // Link 0 of the pair joins the last slot fetched before to the first one
+  // fetched now, and link 1 joins the two fetched now. Each goes to a bank
+  // that the lists, the splice and the pending links leave free, and a link
+  // that finds no free bank is written later as a pending link.
+  assign fetch_link[0] = fill_first && (fill_base != '0);
+  assign fetch_link_position[0] = beat_t'(fill_count_q - 1'b1);
+  assign fetch_link_slot[0] = group_slot_q[fetch_link_position[0]];
+  assign fetch_link_next[0] = prefetch_slot[first_half];
+
+  assign fetch_link[1] = fill_second;
+  assign fetch_link_position[1] = beat_t'(fill_base);
+  assign fetch_link_slot[1] = prefetch_slot[first_half];
+  assign fetch_link_next[1] = prefetch_slot[!first_half];
+
+  for (genvar j = 0; j < 2; j++) begin : g_fetch_link
+    logic bank_free;
+
+    assign fetch_link_bank[j] = fetch_link_slot[j][0];
+    assign bank_free = !link_write_busy_i[fetch_link_bank[j]] &&
+        !group_link_write[fetch_link_bank[j]] && !(splice && (splice_bank == fetch_link_bank[j]));
+    if (j == 0) begin : g_first
+      assign fetch_link_write[j] = fetch_link[j] && bank_free && !clear_i;
+    end else begin : g_second
+      assign fetch_link_write[j] = fetch_link[j] && bank_free && !clear_i &&
+          !(fetch_link_write[0] && (fetch_link_bank[0] == fetch_link_bank[j]));
+    end
+  end
+
   always_comb begin
     link_write_en_o   = group_link_write;
     link_write_addr_o = '0;
@@ -308,6 +343,13 @@ module pbm_head_slots
     for (int k = 0; k < 2; k++) begin
       link_write_addr_o[k] = group_slot_q[link_pick[k]][SLOT_BITS-1:1];
       link_write_data_o[k] = group_slot_q[link_pick[k]+1'b1];
+    end
+    for (int j = 0; j < 2; j++) begin
+      if (fetch_link_write[j]) begin
+        link_write_en_o[fetch_link_bank[j]]   = 1'b1;
+        link_write_addr_o[fetch_link_bank[j]] = fetch_link_slot[j][SLOT_BITS-1:1];
+        link_write_data_o[fetch_link_bank[j]] = fetch_link_next[j];
+      end
     end
     if (splice) begin
       link_write_en_o[splice_bank]   = 1'b1;
@@ -323,6 +365,9 @@ module pbm_head_slots
     for (int h = 0; h < 2; h++) begin
       if (group_link_write[h]) begin
         linked_d[link_pick[h]] = 1'b1;
+      end
+      if (fetch_link_write[h]) begin
+        linked_d[fetch_link_position[h]] = 1'b1;
       end
     end
     if (clear_i) begin
@@ -488,6 +533,9 @@ module pbm_head_slots
   `PBM_ASSERT_NEVER(cell_take_empty_a, cell_take_i && !prefetch_valid[cell_half_i])
   `PBM_ASSERT_NEVER(group_take_early_a, group_take_i && !group_ready_o)
   `PBM_ASSERT_NEVER(group_link_after_move_a, move && (|link_pending))
+  `PBM_ASSERT_NEVER(
+      fetch_link_twice_a,
+      fetch_link_write[0] && fetch_link_write[1] && (fetch_link_bank[0] == fetch_link_bank[1]))
   `PBM_ASSERT(group_count_range_a, fill_count_q <= block_cells_t'(MAX_BLOCK_CELLS))
   `PBM_ASSERT_NEVER(splice_clash_a, splice && link_write_busy_i[splice_bank])
   `PBM_ASSERT_NEVER(walk_read_clash_a, walk_continues && link_read_busy_i[walk_head[0]])
