@@ -874,8 +874,8 @@ the next assembly starts in the cycle in which a group leaves the assembly.
 A reservation takes the ready group if there is one, and the assembled group
 otherwise. With both link banks free an assembly takes b/2 cycles (2 for
 b = 4), fewer than the b cycles between grants, so reservations that queue
-in the append ring drain faster than grants arrive. The ready and assembling groups hold up to
-2b slots that no transferred cell can take. The head SRAM has room for them
+in the append ring drain faster than grants arrive. The ready and
+assembling groups hold up to 2b slots that no transferred cell can take. The head SRAM has room for them
 above the head bound in every mode (4,064 + 32 = 4,096 slots in mode 1).
 
 The head lists keep two words per queue in RAMs, each with one writer. The

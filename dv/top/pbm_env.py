@@ -691,6 +691,18 @@ class PbmEnv:
             "WRITE_TIMEOUTS": shim["dropped_b"],
         }
 
+    def check_fixed_delay(self, required=False):
+        """Fail on any request-to-cell delay other than the mode's fixed delay."""
+        delays = dict(sorted(self.scoreboard.delay_counts.items()))
+        expected = self.model.mode.cell_delay
+        wrong = {delay: count for delay, count in delays.items() if delay != expected}
+        if wrong:
+            self.scoreboard.fail("fixed delay", self.cycle, None, f"every delay {expected}",
+                                 f"other delays {dict(list(wrong.items())[:8])}", force=True)
+        if required and not delays:
+            self.problem(self.cycle, None, "outputs with a measured delay", "none")
+        return delays
+
     async def check_end(self, drained=True, counters=True, skip=(), quiet=400):
         """Final checks: outputs, contract, counters, occupancy and high-water marks."""
         await self.wait_cycles(quiet)
@@ -879,12 +891,8 @@ async def run_case(dut, seed, mode, pattern, run_cycles, fill=None, shim=None, t
     env.traffic = traffic
     await env.drain()
     env.set_tready(None)
-    if fixed_delay and env.scoreboard.delay_counts:
-        expected = mode_params.cell_delay
-        wrong = {d: n for d, n in env.scoreboard.delay_counts.items() if d != expected}
-        if wrong:
-            env.scoreboard.fail("fixed delay", env.cycle, None, f"every delay {expected}",
-                                f"other delays {dict(list(wrong.items())[:8])}", force=True)
+    if fixed_delay:
+        env.check_fixed_delay()
     if before_end is not None and not env.aborted:
         before_end(env)
     await env.check_end(drained=not env.aborted, counters=counters, skip=skip)

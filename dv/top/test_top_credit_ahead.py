@@ -178,14 +178,8 @@ async def credit_ahead_mode0(dut):
     await env.drain()
 
     # Check every delay against the fixed delay, then the common end checks
-    delays = dict(sorted(env.scoreboard.delay_counts.items()))
+    delays = env.check_fixed_delay(required=True)
     env.log.info(f"[{seed}] request-to-cell delays: {delays}")
-    wrong = {d: n for d, n in delays.items() if d != mode.cell_delay}
-    if wrong:
-        env.scoreboard.fail("fixed delay", env.cycle, None, f"every delay {mode.cell_delay}",
-                            f"other delays {dict(list(wrong.items())[:8])}", force=True)
-    if not delays:
-        env.problem(env.cycle, None, "outputs with a measured delay", "none")
     head_misses = await env.read_register(COUNTER_ADDRESS["HEAD_MISSES"])
     env.log.info(f"[{seed}] HEAD_MISSES {head_misses}")
     await env.check_end(drained=not env.aborted)

@@ -29,15 +29,8 @@ async def start(dut, name, default_seed, mode, shim):
 async def finish(env):
     """Drain at the paced line rate, check every delay and the common end checks."""
     await env.drain()
-    mode = env.model.mode
-    delays = dict(sorted(env.scoreboard.delay_counts.items()))
+    delays = env.check_fixed_delay(required=True)
     env.log.info(f"[{env.seed}] request-to-cell delays: {delays}")
-    wrong = {delay: count for delay, count in delays.items() if delay != mode.cell_delay}
-    if wrong:
-        env.scoreboard.fail("fixed delay", env.cycle, None, f"every delay {mode.cell_delay}",
-                            f"other delays {dict(list(wrong.items())[:8])}", force=True)
-    if not delays:
-        env.problem(env.cycle, None, "outputs with a measured delay", "none")
     misses = await env.read_register(COUNTER_ADDRESS["HEAD_MISSES"])
     env.log.info(f"[{env.seed}] HEAD_MISSES {misses}, read bursts "
                  f"{env.shim.counts['read_bursts']}, write bursts "

@@ -35,15 +35,8 @@ async def start(dut, name, default_seed, shim, lazy=None):
 async def finish(env, since=None):
     """Drain, check every delay against t + 136, and run the common end checks."""
     await env.drain()
-    delays = dict(sorted(env.scoreboard.delay_counts.items()))
-    want = MODES[MODE].cell_delay
+    delays = env.check_fixed_delay(required=True)
     env.log.info(f"[{env.seed}] request-to-cell delays{since or ''}: {delays}")
-    wrong = {delay: count for delay, count in delays.items() if delay != want}
-    if wrong:
-        env.scoreboard.fail("fixed delay", env.cycle, None, f"every delay {want}",
-                            f"other delays {dict(list(wrong.items())[:8])}", force=True)
-    if not delays:
-        env.problem(env.cycle, None, "outputs with a measured delay", "none")
     shim = env.shim
     misses = await env.read_register(COUNTER_ADDRESS["HEAD_MISSES"])
     env.log.info(f"[{env.seed}] HEAD_MISSES {misses}, read bursts {shim.counts['read_bursts']}, "

@@ -312,11 +312,12 @@ A queue with at least b unwritten cells and no credit is ready for
 writeback. A queue with nothing in DRAM and uncovered requests is held back
 until the tail holds more cells than both `HIGH_WATERMARK` (3,072 at reset)
 and Q(b-1), which is 3,584 in mode 0, 3,840 in mode 1 and 192 in mode 2.
-Its next grant would otherwise claim the block just written. In the
-lookahead modes a writeback pick also waits while a transfer read is
-outstanding, except that above `HIGH_WATERMARK` one block may still be
-queued. The port then pops cells for transfers, which free their slots at
-once, so the wait adds no term. Every tail read pops its cell and frees its
+Its next grant would otherwise claim the block just written. A writeback
+pick also waits while a cell read of a credit transfer is outstanding or a
+credit transfer is about to go, except that above `HIGH_WATERMARK` one block
+may still be queued. Grantless transfers do not hold writeback. The port
+then pops cells for transfers, which free their slots at once, so the wait
+adds no term. Every tail read pops its cell and frees its
 slot: a block being written keeps its copy in the 128-entry copy buffer
 until its write response, and a claim reads the copy there, so the tail
 holds only cells that no read has taken. Above the hold level the tail grows
