@@ -167,7 +167,7 @@ report that left `rst_ni` untimed.
 | `pbm_ingress` | +466.4 ps | 54,580 | 7,238 | 676 (186,027) | `flush_i` to `flush_quiet_o`, 9 levels |
 | `pbm_lookahead` | +336.4 ps | 12,565 | 1,806 | 48 (13,209) | `stage_queue_q` to `flush_quiet_o`, 20 levels |
 | `pbm_page_alloc` | +426.5 ps | 44,297 | 5,439 | 260 (71,549) | `read_retired_i` to `page_req_ready_o`, 14 levels |
-| `pbm_head_egress` | +281.4 ps | 186,612 | 21,938 | 624 (171,717) | `landing_valid_i` to the write address pins of cell RAM half 1, 15 levels, about 1,020 ps of it the buffer tree to 272 macros |
+| `pbm_head_egress` | +191.4 ps | 186,612 | 21,938 | 624 (171,717) | the block size field of `cfg_i` to the write data of a link RAM, 34 levels |
 | `pbm_mem_port` | +711.5 ps | 37,633 | 5,609 | 3 (826) | `rst_ni` to `m_axi_rready_o`, 6 levels |
 | `pbm_regs` | +543.8 ps | 5,393 | 804 | none | `pwrite_i` to `flush_queue_o`, 8 levels |
 | `pbm_replenish` | **-873.5 ps** | 176,032 | 22,684 | 42 (11,558) | the policy bit of `cfg_i` through the winner select, the decision's deficit read and the over-target check to `grant_valid_o`, 41 levels |
@@ -181,8 +181,11 @@ report that left `rst_ni` untimed.
 The units are listed first and then submodules. Every figure comes from
 `make synth SYNTH_TOP=NAME`, and the RAM row from `make synth
 SYNTH_TOP=pbm_ram_1r1w VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 1040"`.
-The `pbm_top` row comes from `make synth`. The full design and
-`pbm_tail_writer` are below the 250 ps aimed at before placement, and
+The `pbm_top` row comes from `make synth`. The slack and path of the
+`pbm_head_egress` row were measured after the change to its slot groups,
+with the earlier report, and its cells and area before it. The full
+design, `pbm_head_egress` and `pbm_tail_writer` are below the 250 ps aimed
+at before placement, and
 `pbm_replenish` fails on its own, where each port is given 750 ps outside
 the unit (see Known issues). The other rows are above it.
 
@@ -368,29 +371,33 @@ that must stop the run (`xfail_match`), so `make test` reports it on the
 `known failures` line without failing. A run that stops on any other message,
 times out, crashes or does not build fails `make test`.
 
-- In mode 2, with deep backlogs drained one queue at a time at 97.7% and
-  reads returned as late as the contract allows (`top_uc2_mode2_fill_drain`),
-  `HEAD_MISSES` rises between cycles 10,037 and 12,043 with each of the
-  seeds `birch`, `juniper` and `quince`, and reaches 315, 239 and 296 by
-  cycle 20,007, where the runs stop at 200 failures. The findings below
-  come from a probe of a copy of an earlier version of the design (seed
-  `birch`), whose first miss was queue 15 at cycle 10,390, 2 cycles late,
-  with delays up to 169 cycles. The read tokens are not the cause: no read
-  command waited for an ID, and tokens held back no decision before the
-  first miss. From a
-  block decision to its read command took over 20 cycles for 1,651 of 1,720
-  reads, and up to 76, where "Low-latency mode" budgets 11 cycles from
-  grant to ARVALID, and egress
-  refused head appends 4,477 times by cycle 20,000. The block reservations
-  wait behind the head slot group refill and behind transferred cells in
-  the append order, which a reservation made at allocation with an out of
-  order fill would remove (tried, see the tail read item below: fewer misses
-  remained). Before the memory model returned reads at 128 cycles, this run
-  had one miss.
+- In mode 2, two runs within the memory contract and the line rate have
+  head misses. Both are known failures.
+
+  | Run | Traffic | First late cell | `HEAD_MISSES` |
+  |---|---|---|---|
+  | `top_mode2_fill_then_drain`, seed `birch` | 2,500 cells round robin over the 64 queues, then uniform arrivals while one queue at a time is drained, random memory | queue 49, due in cycle 5,741, seen in 5,742 | 44 |
+  | `top_mode2_one_queue_from_dram`, seed `birch` | 1,169 cells of one queue written to DRAM, then that queue drained alone at 97.7%, every read at 128 cycles | queue 1, 187 cycles into the drain | 43 |
+
+  The fill-then-drain run makes no DRAM access. Its misses come from the
+  transfer path: the credit transfers of the drained queue share the
+  append ring and the tail read port with grantless transfers of the other
+  queues, and a credit transfer cut short by the free ring entries leaves
+  its other cells to a later pick. Two tries at keeping a cut-short credit
+  transfer in the retry loop, for every transfer and for credit transfers
+  only, gave 112 and 118 misses, so neither is in the design. In the
+  one-queue drain, block reservations no longer wait for their slot group,
+  but a `BLOCK` entry still waits in the append ring behind earlier entries
+  of other queues (11.8 cycles on average), and grant to ARVALID takes up
+  to 37 cycles against the 11 that "Low-latency mode" budgets. Removing that
+  wait needs the append ring to let a filled `BLOCK` entry leave ahead of
+  older entries of other queues while it stays behind entries of its own
+  queue. These figures come from a probe of copies of the tests, not from
+  `make test`.
 - The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
   request-to-cell delay, and the head target covers the difference. The
   10 cycles from a grant to its read command were not shortened, and with
-  transfers in the append stream they grow (see the fill-then-drain item
+  entries ahead of a block in the append ring they grow (see the item
   above).
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
@@ -584,9 +591,13 @@ times out, crashes or does not build fails `make test`.
   complete and free their IDs, but they cannot retire, because pages return
   to the free list only in read order. Once 64 reads wait to retire, no read
   command is taken until the dropped burst's beats have been synthesized.
-- The full design meets timing at +73.2 ps before placement, below the
-  250 ps aimed at for wire delay (`make synth`, 43 min 28 s, on a machine
-  that ran the test suite six runs at a time alongside). The ten worst
+- The full design meets setup at +73.2 ps at the slow corner before
+  placement, below the 250 ps aimed at for wire delay (`make synth`, 60 min
+  9 s, on a machine that ran test runs alongside). That run came before
+  the transfer retry in `pbm_tail_picks` and the ready slot group in
+  `pbm_head_slots`, which were timed only on their own
+  (`pbm_head_slots` +201.8 ps and `pbm_head_egress` +191.4 ps with the
+  earlier report, `pbm_tail_writer` not again). The ten worst
   paths run from the replenisher's copy of the mode settings through the
   winner select and the deficit read to the available and deficit flops
   (+73.2 and +74.5 ps) and on through `grant_valid_o` to the tail
@@ -632,3 +643,57 @@ times out, crashes or does not build fails `make test`.
   took over the participant decodes of the deficits. The ingress change
   lengthens no path by more than a mux. The leader lists were not re-run on
   their own, and inside `pbm_replenish` their worst path has -94 ps.
+- `make pnr` does not exist, so the design has never been placed or
+  routed. A layout run of the full design (672,445 standard cells and 1,727
+  register-file macros) was not built. Nothing has therefore checked that
+  every net routes, that the router reports no DRC violation, or that setup
+  and hold are met at the slow and fast corners after clock tree synthesis
+  and routing, and the top-level test on the synthesized netlist and the
+  X-start run in Icarus do not exist either. The layout flow would read
+  `syn/constraint.sdc`, which has no timing exception and times `rst_ni`
+  like the other inputs.
+- No coverage target exists, so line and branch coverage and the test
+  plan's cover points are not measured against the required 90%.
+- No formal target exists, so no property is proved with SymbiYosys at
+  small sizes. The concurrent assertions run only in simulation.
+- Hold, recovery, removal and the fast corner are timed only on the
+  synthesized netlist (`make synth`), with ideal clocks, the buffer trees
+  that `repair_design` builds and no wire delay. Clock skew, insertion delay
+  and wire delay, which decide hold after layout, are not in these figures.
+  The register-file macro has one Liberty, so the fast corner uses its
+  slow-corner timing, and OpenSTA warns (STA-1111) that the fast library
+  describes some arcs of the XOR, XNOR and half-adder cells differently
+  from the slow one.
+- Hold fails at the fast corner before placement: -2.0 ps on 302 endpoints
+  of the full design, -554.8 ps in all (`make synth`), so `make synth`
+  fails. The worst path runs from `write_slots_q[0]` of the read tracker's
+  landing table with no cell between to `wdata_in[0]` of a landing-table
+  macro, against the macro's 50 ps hold time. `pbm_ingress`,
+  `pbm_lookahead` and `pbm_mem_port` fail the same way on their own (-1.6,
+  -1.3 and -2.0 ps, `make synth SYNTH_TOP=NAME`). Hold is +47.8 ps at the
+  slow corner, and setup, recovery and removal are met at both corners.
+  Hold was not repaired, because with ideal clocks a repair would not hold
+  after clock tree synthesis.
+- The unit rows of "Synthesis by unit" other than `pbm_ingress`,
+  `pbm_lookahead`, `pbm_mem_port`, `pbm_regs` and `pbm_top` come from the
+  earlier report, which left `rst_ni` untimed and timed setup at the slow
+  corner only.
+- The tail bound assumes arrivals at a steady 97.7%, with the writer
+  catching up at 0.023 cells per cycle. The rate limit of the
+  specification, 0.977n + 0.023D arrivals in any n cycles, also allows a
+  burst of 0.023D cells (about 87 in mode 0 and 93 in mode 1), which the
+  bound does not budget and no test offers. The spare of 474 and 202 cells
+  covers it.
+- A `MODE` or `PAGE_LIMIT` write whose setup cycle is the last cycle of an
+  earlier mode change is accepted when `deq_valid_i` is high only in that
+  setup cycle, because the block checks the valid inputs in the access
+  cycle and `deq_ready_o` is still low then, so no request is taken. The
+  specification says such a write is refused. `s_axis` cannot meet this,
+  because TVALID may not drop before its handshake.
+- The ready and assembling head slot groups hold up to 2b free slots that
+  no transferred cell can take. In mode 1 that is 32 slots, and the head
+  bound of 4,064 cells plus 32 fills the 4,096-slot head SRAM exactly, so
+  mode 1 has no margin above its head bound.
+- When a test's own checks stop a run, its known-failure mark is matched
+  against the whole list of failures that the test raises, so another kind
+  of failure listed beside the one named would still be accepted.
