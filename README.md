@@ -371,29 +371,27 @@ that must stop the run (`xfail_match`), so `make test` reports it on the
 `known failures` line without failing. A run that stops on any other message,
 times out, crashes or does not build fails `make test`.
 
-- In mode 2, two runs within the memory contract and the line rate have
-  head misses. Both are known failures.
-
-  | Run | Traffic | First late cell | `HEAD_MISSES` |
-  |---|---|---|---|
-  | `top_mode2_fill_then_drain`, seed `birch` | 2,500 cells round robin over the 64 queues, then uniform arrivals while one queue at a time is drained, random memory | queue 49, due in cycle 5,741, seen in 5,742 | 44 |
-  | `top_mode2_one_queue_from_dram`, seed `birch` | 1,169 cells of one queue written to DRAM, then that queue drained alone at 97.7%, every read at 128 cycles | queue 1, 187 cycles into the drain | 43 |
-
-  The fill-then-drain run makes no DRAM access. Its misses come from the
-  transfer path: the credit transfers of the drained queue share the
-  append ring and the tail read port with grantless transfers of the other
-  queues, and a credit transfer cut short by the free ring entries leaves
-  its other cells to a later pick. Two tries at keeping a cut-short credit
-  transfer in the retry loop, for every transfer and for credit transfers
-  only, gave 112 and 118 misses, so neither is in the design. In the
-  one-queue drain, block reservations no longer wait for their slot group,
-  but a `BLOCK` entry still waits in the append ring behind earlier entries
-  of other queues (11.8 cycles on average), and grant to ARVALID takes up
-  to 37 cycles against the 11 that "Low-latency mode" budgets. Removing that
-  wait needs the append ring to let a filled `BLOCK` entry leave ahead of
-  older entries of other queues while it stays behind entries of its own
-  queue. These figures come from a probe of copies of the tests, not from
-  `make test`.
+- In mode 2, `top_mode2_fill_then_drain` (seed `birch`) has head misses
+  within the memory contract and the line rate: 2,500 cells round robin
+  over the 64 queues, then uniform arrivals while one queue at a time is
+  drained, with random memory. The first late cell is of queue 49, due in
+  cycle 5,741 and seen in 5,742, and `HEAD_MISSES` reaches 44. The run makes
+  no DRAM access, so its misses come from the transfer path: the credit
+  transfers of the drained queue share the append ring and the tail read
+  port with grantless transfers of the other queues, and a credit transfer
+  cut short by the free ring entries leaves its other cells to a later
+  pick. Two tries at keeping a cut-short credit transfer in the retry loop,
+  for every transfer and for credit transfers only, gave 112 and 118
+  misses, so neither is in the design.
+- Block reservations no longer wait for their slot group, but a `BLOCK`
+  entry still waits in the append ring behind earlier entries of other
+  queues. In a probe of `top_mode2_one_queue_from_dram` on the design
+  without the transfer retry, it waited 11.8 cycles on average and grant to
+  ARVALID took up to 37 cycles, against the 11 that "Low-latency mode"
+  budgets, with 43 head misses. With the retry the run passes, but the wait
+  has no bound. Removing it needs the append ring to let a filled `BLOCK`
+  entry leave ahead of older entries of other queues while it stays behind
+  entries of its own queue.
 - The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
   request-to-cell delay, and the head target covers the difference. The
   10 cycles from a grant to its read command were not shortened, and with
