@@ -128,15 +128,15 @@ contract allows, write acceptance at its stall limit).
 | Head misses, use case 1, modes 0 and 1 | 0 | 0 in all 24 runs | `make test` (`top_uc1_*`) |
 | Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all 24 runs | `make test` (`top_uc1_*`) |
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
-| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision (`latency_cover_a`, in every top-level run) | at most 179 in the 12 mode 0 runs (122 to 149 but for the fill-then-drain `_max` run) and 133 to 167 in the 12 mode 1 runs; 13 runs of 10 other top-level tests exceed L (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
-| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,764 and 4,040 | `make test` (`top_uc1_*`) |
+| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision (`latency_cover_a`, in every top-level run) | 120 to 149 in the 12 mode 0 runs and 133 to 161 in the 12 mode 1 runs; 20 runs of 15 other top-level tests exceed L (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
+| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,762 and 4,040 | `make test` (`top_uc1_*`) |
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,622 and 3,894, which every top-level run checks) | 3,599 and 3,855 | `make test` (`top_uc1_*`) |
 | Claimed and re-read cells, use case 1, modes 0 and 1 | claims sent from the copy buffer, no second tail read | at most 0.46% of cells claimed (the fill-then-drain runs), none in the uniform and hot-spot runs, and 0 tail re-reads in every run; 1.99% claimed and 0 re-read in `top_tail_claims_every_queue_chased` | `make test` (`top_uc1_*`, `top_tail_claims_every_queue_chased`, the `claimed` lines) |
 | Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all 12 runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
 | Request-to-cell delay, use case 1, mode 2 | 136 cycles for every cell | every cell at 136 | `make test` (`top_uc1_mode2_*`) |
-| `HEAD_HIGH_WATER`, mode 2 | at most 3,144 (derived below) | 1,212 in use case 1, 2,967 in use case 2, 3,066 under output backpressure, 2,960 in the DR-12 run | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`, `top_dr12_*`) |
-| Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform and hot-spot runs of the seeds `birch`, `juniper` and `quince` (61.6% to 70.1% of about 8,250 reads in the uniform runs and 89.5% to 98.7% of about 7,800 in the hot-spot runs returned exactly 128 cycles after ARVALID, write acceptance at its stall limit); the fill-then-drain run has head misses with every seed (see Known issues) | `make test` (`top_uc2_mode2_*`) |
-| Request-to-cell delay, requests back to back for stretches of up to D cycles at 97.7% on average | every cell at its mode's fixed delay, no head miss, within L | every cell at 3,804 and 136 in modes 0 and 2 (mode 2 at the `max` read setting), no head miss, `HEAD_HIGH_WATER` 3,767 and 2,948, latency cover 190 in mode 0; mode 1 exceeds L (see Known issues) | `make test` (`top_back_to_back_*`) |
+| `HEAD_HIGH_WATER`, mode 2 | at most 3,144 (derived below) | 1,210 in use case 1, 3,034 in use case 2, 3,066 under output backpressure, 2,960 in the DR-12 run | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`, `top_dr12_*`) |
+| Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform, hot-spot and fill-then-drain runs of the seeds `birch`, `juniper` and `quince` (61.6% to 70.1% of about 8,250 reads in the uniform runs and 89.5% to 98.7% of about 7,800 in the hot-spot runs returned exactly 128 cycles after ARVALID, write acceptance at its stall limit) | `make test` (`top_uc2_mode2_*`) |
+| Request-to-cell delay, requests back to back for stretches of up to D cycles at 97.7% on average | every cell at its mode's fixed delay, no head miss, within L | every cell at 3,804 and 136 in modes 0 and 2 (mode 2 at the `max` read setting), no head miss, latency cover 184 in mode 0; mode 1 exceeds L (see Known issues) | `make test` (`top_back_to_back_*`) |
 | Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.2437 over the second half of the fill, where the arrivals need 0.2442 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 422,950 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
@@ -400,7 +400,7 @@ times out, crashes or does not build fails `make test`.
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
   DR-12, DR-15 and DR-16 runs.
-- The latency cover L = 208 is exceeded in 13 runs of 10 top-level tests,
+- The latency cover L = 208 is exceeded in 20 runs of 15 top-level tests,
   each marked as a known failure. The simulation-only checker
   `pbm_cover_checker` counts, for every cell in modes 0 and 1, the advance
   cycles from the request event that ended its grant's decision period, or
@@ -409,29 +409,40 @@ times out, crashes or does not build fails `make test`.
   top-level run and stops the run at the first cell over L, whose steps the
   checker prints with the simulation time of each (`make test`, the
   `latency cover:` lines). Passing runs log their largest figure: the use
-  case 1 runs stay within L (at most 179), as do
-  `top_back_to_back_mode0` (190), `top_reset_mid_traffic_mode0` (185),
-  `top_mode_change_all_transitions` (185), `top_reset_replayed_responses`
-  (169), `top_smoke_mode0_backpressure` (161),
-  `top_dr2_read_transfer_phases_mode0` (156) and
-  `top_tail_claims_every_queue_chased` (137). These runs exceed it:
+  case 1 runs stay within L (at most 149 in mode 0 and 161 in mode 1), as
+  do `top_cover_block_path_mode1` (203), `top_mode_change_all_transitions`
+  (190), `top_back_to_back_mode0` (184), `top_smoke_mode0_backpressure`
+  (172), `top_reset_replayed_responses` (152),
+  `top_dr2_read_transfer_phases_mode0` (134) and
+  `top_tail_claims_every_queue_chased` (120). These runs exceed it:
 
   | Run | First cell over L | Advance cycles | Cycle |
   |---|---|---|---|
-  | `top_back_to_back_mode1` | queue 231, cell 95 | 227 | 26,784 |
-  | `top_credit_ahead_mode0` | queue 467, cell 6 | 228 | 4,474 |
-  | `top_dr17_write_stalls_full_tail_mode1` | queue 211, cell 15 | 214 | 4,545 |
-  | `top_dr2_read_transfer_phases_mode1` | queue 216, cell 13 | 211 | 11,696 |
-  | `top_mode_write_refused_while_busy` | queue 403, cell 7 | 212 | 4,884 |
-  | `top_random_initial_state_mode0`, seeds `linden`, `myrtle`, `nettle` | queues 338, 485 and 184 | 218, 209, 213 | 3,602, 3,441, 3,533 |
-  | `top_random_initial_state_mode1`, seeds `linden`, `myrtle` | queues 140 and 49 | 212, 222 | 3,385, 3,459 |
-  | `top_registers_occupancy` | queue 483, cell 5 | 226 | 4,168 |
-  | `top_reset_mid_traffic_mode2` (the mode 0 run after its reset) | queue 132, cell 7 | 222 | 15,629 |
-  | `top_reset_random_point_mode1` | queue 169, cell 11 | 237 | 11,554 |
+  | `top_back_to_back_mode1` | queue 20, cell 111 | 219 | 30,712 |
+  | `top_cover_block_path_mode1_flint` | queue 18, cell 16 (read from DRAM) | 209 | 16,526 |
+  | `top_cover_from_empty_mode0`, seeds `ember`, `cinder` | queues 359 and 295 | 253, 250 | 3,026, 3,255 |
+  | `top_cover_from_empty_mode1`, seeds `ember`, `cinder` | queues 17 and 152 | 209, 239 | 2,819, 2,865 |
+  | `top_credit_ahead_mode0` | queue 476, cell 5 | 215 | 4,493 |
+  | `top_dr17_write_stalls_full_tail_mode1` | queue 9, cell 12 | 214 | 4,593 |
+  | `top_dr2_read_transfer_phases_mode1` | queue 160, cell 6 | 216 | 11,781 |
+  | `top_mode_change_after_credit` | queue 27, cell 30 | 216 | 13,207 |
+  | `top_mode_write_refused_while_busy` | queue 373, cell 7 | 212 | 4,868 |
+  | `top_random_initial_state_mode0`, seeds `linden`, `myrtle`, `nettle` | queues 214, 321 and 224 | 264, 211, 225 | 3,752, 3,403, 3,513 |
+  | `top_random_initial_state_mode1`, seeds `linden`, `myrtle` | queues 140 and 63 | 213, 225 | 3,386, 3,414 |
+  | `top_registers_occupancy` | queue 124, cell 4 | 211 | 3,993 |
+  | `top_reset_mid_traffic_mode0` | queue 127, cell 7 | 212 | 14,535 |
+  | `top_reset_mid_traffic_mode2` (the mode 0 run after its reset) | queue 132, cell 7 | 210 | 15,617 |
+  | `top_reset_random_point_mode1` | queue 230, cell 9 | 215 | 11,564 |
 
-  Every one of these cells was moved from the tail: it was committed
-  before its decision and granted 6 advance cycles after it, and lost the
-  rest between the grant and its head append. None of these runs has a
+  Every one of these cells but the block-path one was moved from the
+  tail: it was committed before its decision and granted 6 advance cycles
+  after it, and lost the rest between the grant and its head append.
+  `top_reset_mid_traffic_mode0` and `top_mode_change_after_credit` passed
+  before held-back transfers were retried, and pass in a copy of the
+  design with the retry turned off. A retry limited to grant decisions and
+  same-queue events still fails both. The retry stays, because without it
+  a transfer that meets a grant decision at every lap waits without bound,
+  which makes head misses in mode 2. None of these runs has a
   head miss or a tail overflow before it stops. Most start with a backlog
   of cells in the tail: after a fill that stays below `HIGH_WATERMARK`,
   most cells are still in the tail when the requests start, because
@@ -439,6 +450,8 @@ times out, crashes or does not build fails `make test`.
   `LAZY_THRESHOLD`. ECQF then grants one block for every b request events
   while the cells that keep arriving at 97.7% need the same tail read port,
   and the transfers fall behind their grants until the backlog has passed.
+  The `top_cover_from_empty` runs start from an empty buffer at the line
+  rate and go over L without a starting backlog.
   The transfer pick is a round robin over the queues that can transfer,
   not ordered by grant, and the tail read port serves its jobs in the order
   they were queued (see the next item). `top_mode_write_refused_while_busy`
