@@ -144,8 +144,8 @@ contract allows, write acceptance at its stall limit).
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
 | Setup slack, cell count and area at 400 MHz, slow and fast corners | slack at least 0 | full design +73.2 ps at WC and +762.5 ps at BC before placement, no failing endpoint, 672,445 standard cells and 1,727 register-file macros, 562,366 µm² in all (87,116 of it standard cells); the run took 60 min 9 s while other jobs shared the 8 cores. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
 | Hold, recovery and removal slack at 400 MHz, slow and fast corners | slack at least 0 | full design before placement with ideal clocks: hold **-2.0 ps** at BC (302 failing endpoints, 554.8 ps in all, the worst a flop that drives a register-file macro's write data pin with no cell between, against the macro's 50 ps hold time) and +47.8 ps at WC, recovery +1,246.6 and +1,513.6 ps and removal +151.2 and +101.1 ps at WC and BC. The paths from `rst_ni` to `s_axis_tready_o`, `deq_ready_o`, `m_axi_rready_o`, `m_axi_bready_o` and 2,325 register data pins meet setup at WC (+495.2 ps or more) and the four ports meet hold at BC (+207.7 ps or more). See Known issues | `make synth` |
-| Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 28 killed by their tests, 1 waived (M12) and 1 without a killing test (M42), see Known issues | `make mutants`, `dv/mutants/run.py --against` |
-| CI wall time | under 30 minutes on 8 cores | **45 min 37 s** for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 66 s, elab 149 s, mutants 1,559 s and tests 2,736 s, side by side), with 236 runs passing and 16 known failures; over the target (see Known issues) | `.ci/run` |
+| Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 27 killed by their tests, 1 waived (M12) and 2 without a killing test (M42 and M45), see Known issues | `make mutants`, `dv/mutants/run.py --against` |
+| CI wall time | under 30 minutes on 8 cores | **43 min 56 s** for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 60 s, elab 126 s, mutants 1,688 s and tests 2,633 s, side by side), with 243 runs passing and 19 known failures; over the target (see Known issues). That run failed on four runs whose marks were then corrected, and on M45, and those runs were rerun alone, not the whole `.ci/run` | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
 
 ### Synthesis by unit
@@ -515,8 +515,19 @@ times out, crashes or does not build fails `make test`.
   no test bounds how long a flush may take. M11, M13, M18 and M27 were
   judged by `top_registers_occupancy`, which now fails the latency cover,
   and moved to `top_writeback_under_credit`, `top_registers_reset_and_map`
-  and `top_smoke_mode0_backpressure`, which kill them.
-- `.ci/run` takes 45 min 37 s on 8 cores, over the 30 minutes required.
+  and `top_smoke_mode0_backpressure`, which kill them. M45 (the append
+  ring's spare count above its reserve, with the reserve added instead of
+  taken off) was killed by `top_mode_change_all_transitions` until held-back
+  transfers were retried, and now has no test that kills it. It survived
+  that test, `top_tail_claims_every_queue_chased`,
+  `top_writeback_under_credit`, `top_back_to_back_mode0`,
+  `top_dr2_read_transfer_phases_mode0`, `top_write_errors_around_claims`
+  and `top_uc1_mode1_fill_drain` (`dv/mutants/run.py M45 --against`). It
+  lets transfers take the entries kept for a claimed block, which only
+  delays a claim, and overfills the ring only with a transfer of more
+  cells than the ring has free, which no test makes. With M12 waived, three
+  rows are excused, one more than the two allowed.
+- `.ci/run` takes 43 min 56 s on 8 cores, over the 30 minutes required.
   The 252 top-level and unit runs hold about 15,400 seconds of simulation,
   which alone take 32 minutes on 8 cores, and `make mutants` shares the run
   slots. Most of the time goes to the 36 use case 1 runs of 135 to 240
