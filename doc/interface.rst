@@ -364,9 +364,9 @@ Mode change
 
 A write to ``MODE`` or ``PAGE_LIMIT`` is accepted only when the block is
 idle (no cell buffered, no request in the delay line, no AXI transaction
-outstanding, no flush active) and neither ``s_axis_tvalid_i`` nor
-``deq_valid_i`` is high in the setup or access cycle of the write, and no
-earlier change is still in progress.
+outstanding, no flush active), no cell or request is taken in the setup
+cycle of the write and neither ``s_axis_tvalid_i`` nor ``deq_valid_i`` is
+high in its access cycle, and no earlier change is still in progress.
 Otherwise, and for a ``MODE`` value out of range (see ``MODE``), the write
 is refused: the register is unchanged, ``ERROR_STATUS`` bit 0 (mode
 refused) is set and the ``MODE_REFUSED`` counter counts. An accepted
@@ -399,8 +399,9 @@ Idle and power
 
 The ``STATUS`` idle bit is high when no cell is buffered, no request is in
 the delay line, no AXI transaction is outstanding and no flush is active.
-With the other conditions met, it is high from the cycle after the last
-m_axis transfer.
+With the other conditions met, it is high at the latest from the fifth
+cycle after the last m_axis transfer (from the next cycle in low-latency
+mode).
 Below the lazy-writeback threshold (``LAZY_THRESHOLD``, total tail cells) no
 block is written to DRAM, and a queue with nothing in DRAM moves its cells
 from the tail SRAM to the head SRAM directly. Once traffic stops, counted

@@ -706,12 +706,6 @@ times out, crashes or does not build fails `make test`.
   burst of 0.023D cells (about 87 in mode 0 and 93 in mode 1), which the
   bound does not budget and no test offers. The spare of 474 and 202 cells
   covers it.
-- A `MODE` or `PAGE_LIMIT` write whose setup cycle is the last cycle of an
-  earlier mode change is accepted when `deq_valid_i` is high only in that
-  setup cycle, because the block checks the valid inputs in the access
-  cycle and `deq_ready_o` is still low then, so no request is taken. The
-  specification says such a write is refused. `s_axis` cannot meet this,
-  because TVALID may not drop before its handshake.
 - The ready and assembling head slot groups hold up to 2b free slots that
   no transferred cell can take. In mode 1 that is 32 slots, and the head
   bound of 4,064 cells plus 32 fills the 4,096-slot head SRAM exactly, so
