@@ -626,6 +626,20 @@ again in the next cycle in place of the find-first pick, which waits a
 cycle. Its queue so tries every three cycles until it goes or its size is
 zero, instead of waiting for the find-first to come round.
 
+Credit transfers go in decision order. Every credit decision places its
+queue in a 16-entry FIFO, and the oldest entry is read in place of the
+find-first pick whenever no retry is due and no read of that entry is in the
+pipeline. The entry stays at the head until one of its transfers moves every
+cell it was sized for, or its size is zero. A transfer that the free ring
+entries cut short is read again in the cycle after it goes. The find-first
+waits while the FIFO holds a decision, so that cells committed after their
+grant and grantless transfers take neither the ring entries nor the read jobs
+that owed cells need. A cell present at its grant therefore waits only for
+the transfers of older grants and for the reads and ring entries already
+taken when it was granted. A decision that finds the FIFO
+full leaves its queue to the find-first, because grants cannot wait. This
+takes 16 waiting decisions, 64 cycles of grants in low-latency mode.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -649,7 +663,7 @@ zero, instead of waiting for the find-first to come round.
      - ready bits, group stage, select stage, counter read, sizing. The size
        is the credit, limited by the unwritten count and by the append ring's
        free entries less 16 kept for a claimed block. A held-back transfer
-       re-enters at the counter read.
+       and the oldest credit decision re-enter at the counter read.
    * - Decision
      - select, then decide. Select takes a replayed operation, else a grant
        from the 8-entry grant FIFO, else the head write record's retirement,

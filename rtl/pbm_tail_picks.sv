@@ -9,6 +9,7 @@ module pbm_tail_picks
     parameter int unsigned RING_ENTRIES = 64,
     parameter int unsigned BACKOFF_CYCLES = 16,
     parameter int unsigned WRITE_AHEAD = 4,
+    parameter int unsigned URGENT_ENTRIES = 16,
     localparam int unsigned RING_BITS = $clog2(RING_ENTRIES),
     localparam type credit_t = logic [CREDIT_BITS-1:0],
     localparam type ring_count_t = logic [RING_BITS:0]
@@ -117,6 +118,20 @@ module pbm_tail_picks
   logic size_pick_valid;
   queue_t size_pick_queue;
 
+  // Credit transfers in decision order
+  logic urgent_room;
+  logic urgent_valid;
+  queue_t urgent_queue;
+  logic urgent_pick;
+  logic urgent_busy_q;
+  logic urgent_short;
+  logic urgent_resolve;
+  logic urgent_pop;
+  logic size_urgent_q;
+  logic transfer2_urgent_q;
+  logic retry_urgent_q;
+  logic [$clog2(URGENT_ENTRIES+1)-1:0] urgent_count;
+
   // Same-queue events of the last two cycles
   logic last_pick_valid_q;
   queue_t last_pick_queue_q;
@@ -201,7 +216,7 @@ module pbm_tail_picks
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .request_i   (transfer_ready_i),
-      .hold_i      (retry_valid_q),
+      .hold_i      (retry_valid_q || urgent_valid),
       .pick_valid_o(transfer_pick_valid),
       .pick_index_o(transfer_pick_queue)
   );
@@ -212,8 +227,51 @@ module pbm_tail_picks
   // of the find-first pick, which waits. Its queue so tries every three
   // cycles until it goes or its size is zero, and does not wait for a lap of
   // the find-first.
-  assign size_pick_valid = retry_valid_q || transfer_pick_valid;
-  assign size_pick_queue = retry_valid_q ? retry_queue_q : transfer_pick_queue;
+  assign size_pick_valid = retry_valid_q || urgent_pick || (transfer_pick_valid && !urgent_valid);
+  always_comb begin
+    size_pick_queue = transfer_pick_queue;
+    if (retry_valid_q) begin
+      size_pick_queue = retry_queue_q;
+    end else if (urgent_pick) begin
+      size_pick_queue = urgent_queue;
+    end
+  end
+
+  // Queue credit transfers by decision
+  // A cell present at its grant must reach the head within the latency
+  // cover, while one committed later has until its own request leaves. The
+  // find-first serves ready queues in turn, so every credit decision also
+  // queues its queue here, and the oldest goes ahead of the find-first until
+  // it has moved every cell its credit covers. The find-first waits while
+  // any decision does, so that other transfers take neither the append ring
+  // entries nor the read jobs that the owed cells need. A decision that
+  // finds the FIFO full is left to the find-first, because grants cannot
+  // wait.
+  pbm_fifo #(
+      .T    (queue_t),
+      .DEPTH(URGENT_ENTRIES)
+  ) u_urgent (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(credit_valid_i && urgent_room),
+      .push_ready_o(urgent_room),
+      .push_data_i (decide_queue_i),
+      .pop_valid_o (urgent_valid),
+      .pop_ready_i (urgent_pop),
+      .pop_data_o  (urgent_queue),
+      .count_o     (urgent_count)
+  );
+
+  assign urgent_pick = urgent_valid && !urgent_busy_q && !retry_valid_q && !clear_i;
+
+  // Settle the oldest credit transfer
+  // It stays at the head when the ring cut it short, and leaves once a
+  // transfer moved all it was sized for, or its size is zero.
+  assign urgent_resolve = transfer2_valid_q && transfer2_urgent_q && !transfer_retry;
+  assign urgent_short = transfer2_valid_q && transfer2_urgent_q
+      && ring_available_i < transfer2_cells_q && !transfer_flushing;
+  assign urgent_pop = urgent_resolve && !(transfer_go && urgent_short) && !clear_i;
 
   // Size the transfer from the counters read one cycle earlier
   // Credit moves as many cells as it covers. A low-latency queue with
@@ -273,6 +331,10 @@ module pbm_tail_picks
       size_queue_q          <= '0;
       retry_valid_q         <= 1'b0;
       retry_queue_q         <= '0;
+      retry_urgent_q        <= 1'b0;
+      size_urgent_q         <= 1'b0;
+      transfer2_urgent_q    <= 1'b0;
+      urgent_busy_q         <= 1'b0;
       transfer2_valid_q     <= 1'b0;
       transfer2_queue_q     <= '0;
       transfer2_cells_q     <= '0;
@@ -298,6 +360,9 @@ module pbm_tail_picks
       size_queue_q <= size_pick_queue;
       retry_valid_q <= transfer_retry;
       retry_queue_q <= transfer2_queue_q;
+      retry_urgent_q <= transfer2_urgent_q;
+      size_urgent_q <= urgent_pick || (retry_valid_q && retry_urgent_q);
+      transfer2_urgent_q <= size_urgent_q;
       transfer2_valid_q <= size_valid_q && !clear_i;
       transfer2_queue_q <= size_queue_q;
       transfer2_cells_q     <= (transfer_cells > credit_t'(RING_ENTRIES))
@@ -313,6 +378,13 @@ module pbm_tail_picks
       last_grant_queue_q <= grant_queue_i;
       older_pick_valid_q <= last_pick_valid_q;
       older_pick_queue_q <= last_pick_queue_q;
+      if (clear_i) begin
+        urgent_busy_q <= 1'b0;
+      end else if (urgent_pick) begin
+        urgent_busy_q <= 1'b1;
+      end else if (urgent_resolve) begin
+        urgent_busy_q <= 1'b0;
+      end
       if (clear_i) begin
         ahead_q      <= '0;
         cell_reads_q <= '0;
@@ -353,7 +425,7 @@ module pbm_tail_picks
       || (size_valid_q && size_queue_q == flush_i.queue)
       || (transfer2_valid_q && transfer2_queue_q == flush_i.queue);
   assign idle_o = !pick1_valid_q && !size_valid_q && !transfer2_valid_q && !writeback_pick_valid
-      && !transfer_pick_valid && !retry_valid_q;
+      && !transfer_pick_valid && !retry_valid_q && !urgent_valid;
 
   // Assertions
   `PBM_ASSERT(ahead_range_a, ahead_q <= ahead_t'(WRITE_AHEAD))
@@ -361,6 +433,12 @@ module pbm_tail_picks
   `PBM_ASSERT(owed_reads_range_a, owed_reads_q <= cell_reads_q)
   `PBM_ASSERT_NEVER(cell_reads_underflow_a, cell_data_valid_i && cell_reads_q == '0)
   `PBM_ASSERT_NEVER(ahead_underflow_a, ahead_q < ahead_t'(write_start_i) + ahead_t'(append_fail_i))
+  `PBM_ASSERT(urgent_count_a, urgent_valid == (urgent_count != '0))
+  `PBM_ASSERT_NEVER(urgent_twice_a, urgent_pick && urgent_busy_q)
+  `PBM_ASSERT_NEVER(urgent_lost_a, urgent_busy_q && !urgent_valid)
+  `PBM_ASSERT_NEVER(urgent_stray_a, transfer2_valid_q && transfer2_urgent_q && !urgent_busy_q)
   `PBM_COVER(grantless_c, transfer_go && !transfer2_credit_q)
+  `PBM_COVER(urgent_short_c, urgent_short && transfer_go)
+  `PBM_COVER(urgent_full_c, credit_valid_i && !urgent_room)
 
 endmodule

@@ -125,12 +125,10 @@ async def mode2_threshold_lowered_hot_spot(dut):
     await finish(env, since=" from 1,000 cycles after TREADY stayed high")
 
 
-@cocotb.test()
-async def mode2_one_queue_from_dram(dut):
-    """Mode 2: 1,170 cells of one queue mostly in DRAM, then that queue drained at the line rate."""
-    env = await start(dut, "mode2-one-queue-from-dram", "birch", SLOWEST_MEMORY, lazy=0)
+async def one_queue_from_dram(dut, name, cells, rate_in):
+    """Fill one queue with the given cells, mostly written to DRAM, then drain it at the line rate."""
+    env = await start(dut, name, "birch", SLOWEST_MEMORY, lazy=0)
     queue = env.rng.randrange(QUEUES)
-    cells = 1_170
     fill = -(-cells * 1024 // 1000)
     traffic = Phases(Paced(Single(QUEUES, env.rng, queue=queue)), fill, 0, drain=False)
     traffic.start = env.cycle
@@ -140,9 +138,10 @@ async def mode2_one_queue_from_dram(dut):
     await env.wait_cycles(300)
     env.log.info(f"[{env.seed}] cycle {env.cycle}: queue {queue} holds "
                  f"{env.available.count[queue]} requestable cells, write bursts "
-                 f"{env.shim.counts['write_bursts']}; draining it alone with arrivals at 50%")
+                 f"{env.shim.counts['write_bursts']}; draining it alone with arrivals at "
+                 f"{rate_in:.0%}")
 
-    drain = OneQueueDrain(QUEUES, env.rng, queue, rate_in=0.5)
+    drain = OneQueueDrain(QUEUES, env.rng, queue, rate_in=rate_in)
     env.traffic = drain
     limit = env.cycle + 3 * cells
     while env.available.count[queue] and not env.aborted:
@@ -156,6 +155,24 @@ async def mode2_one_queue_from_dram(dut):
         env.problem(env.cycle, queue, "most of the queue read from DRAM",
                     f"{env.shim.counts['read_bursts']} read bursts")
     await finish(env)
+
+
+@cocotb.test()
+async def mode2_one_queue_from_dram(dut):
+    """Mode 2: 1,170 cells of one queue mostly in DRAM, then that queue drained at the line rate."""
+    await one_queue_from_dram(dut, "mode2-one-queue-from-dram", 1_170, 0.5)
+
+
+@cocotb.test()
+async def mode2_one_queue_from_dram_long_fill(dut):
+    """Mode 2: 2,930 cells of one queue in DRAM, drained while half the cycles bring other cells."""
+    await one_queue_from_dram(dut, "mode2-one-queue-long-fill", 2_930, 0.5)
+
+
+@cocotb.test()
+async def mode2_one_queue_from_dram_busy(dut):
+    """Mode 2: 2,930 cells of one queue in DRAM, drained while 70% of cycles bring other cells."""
+    await one_queue_from_dram(dut, "mode2-one-queue-busy", 2_930, 0.7)
 
 
 @cocotb.test()
