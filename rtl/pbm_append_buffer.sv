@@ -7,6 +7,7 @@ module pbm_append_buffer
 #(
     parameter int unsigned ENTRIES = 64,
     parameter int unsigned RESERVE = 16,
+    parameter int unsigned BLOCK_ENTRIES = 8,
     localparam int unsigned INDEX_BITS = $clog2(ENTRIES),
     localparam type index_t = logic [INDEX_BITS-1:0],
     localparam type count_t = logic [INDEX_BITS:0],
@@ -67,10 +68,20 @@ module pbm_append_buffer
 );
 
   localparam int unsigned WORD_BITS = TAG_BITS + CELL_BITS;
+  localparam int unsigned BLOCK_COUNT_BITS = $clog2(BLOCK_ENTRIES + 1);
+
+  typedef logic [BLOCK_COUNT_BITS-1:0] block_count_t;
+
+  // A block reservation waiting to leave
+  typedef struct packed {
+    index_t index;
+    queue_t queue;
+  } pending_block_t;
 
   // Entry state
   logic [ENTRIES-1:0] used_q;
   logic [ENTRIES-1:0] filled_q;
+  logic [ENTRIES-1:0] sent_q;
   logic [ENTRIES-1:0] block_kind_q;
   logic [ENTRIES-1:0] grantless_q;
   logic [ENTRIES-1:0] last_q;
@@ -108,10 +119,27 @@ module pbm_append_buffer
   logic out_poison_q;
   logic fire;
   logic out_free;
+  logic head_block;
   logic head_copy;
   logic copy_filled;
   logic load;
+  logic skip;
   logic [WORD_BITS-1:0] read_word;
+
+  // Block reservations
+  logic block_push;
+  logic block_push_ready;
+  pending_block_t block_entry;
+  logic block_pending;
+  pending_block_t block_oldest;
+  block_count_t block_count;
+  logic block_full_d;
+  index_t head_offset[ENTRIES];
+  index_t block_offset;
+  logic [ENTRIES-1:0] block_wait;
+  logic block_checked_q;
+  logic block_blocked_q;
+  logic block_go;
 
   // Mark the entries of a new allocation
   assign alloc_last = tail_q + index_t'(alloc_cells_i - 1'b1);
@@ -123,27 +151,88 @@ module pbm_append_buffer
     end
   end
 
+  // Queue block reservations in allocation order
+  // Each reservation also keeps its ring entry, so the ring indices, the
+  // fills and the free count work as for a cell. The reservation leaves from
+  // this FIFO and the ring head later steps over its entry.
+  assign block_push  = alloc_valid_i && alloc_kind_i == APPEND_BLOCK && !clear_i;
+  assign block_entry = '{index: tail_q, queue: alloc_queue_i};
+
+  pbm_fifo #(
+      .T    (pending_block_t),
+      .DEPTH(BLOCK_ENTRIES)
+  ) u_blocks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(block_push),
+      .push_ready_o(block_push_ready),
+      .push_data_i (block_entry),
+      .pop_valid_o (block_pending),
+      .pop_ready_i (block_go),
+      .pop_data_o  (block_oldest),
+      .count_o     (block_count)
+  );
+
+  // Check the oldest reservation against older ring entries of its queue
+  // The compare is registered. The older entries can only leave, never
+  // arrive, so a result one cycle old may hold a reservation back but never
+  // lets it pass. A result is used only for the reservation it was taken for.
+  assign block_offset = block_oldest.index - head_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      head_offset[i] = index_t'(i) - head_q;
+      block_wait[i] = used_q[i] && !block_kind_q[i] && head_offset[i] < block_offset
+          && queue_q[i] == block_oldest.queue;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_checked_q <= 1'b0;
+      block_blocked_q <= 1'b0;
+    end else begin
+      block_checked_q <= block_pending && !block_go && !clear_i;
+      block_blocked_q <= |block_wait;
+    end
+  end
+
   // Free entries, and those beyond a reserve, are registered from the next
   // count, so they are exact in every cycle.
-  assign count_d = count_q + (alloc_valid_i ? alloc_cells_i : '0) - count_t'(fire);
+  // No entry is offered while the reservation FIFO is full, because a
+  // block reservation takes one entry of each.
+  assign count_d = count_q + (alloc_valid_i ? alloc_cells_i : '0)
+      - count_t'(fire && !out_block_q) - count_t'(skip);
   assign spare_d = (count_d < count_t'(ENTRIES - RESERVE))
       ? count_t'(ENTRIES - RESERVE) - count_d : '0;
+  assign block_full_d = block_count + block_count_t'(block_push) - block_count_t'(block_go)
+      == block_count_t'(BLOCK_ENTRIES);
 
-  // Move the head entry to the output once it is filled
+  // Pick the next append
+  // A filled reservation goes ahead of the ring head. The ring head waits at
+  // a reservation that has not left, and steps over one whose append has been
+  // taken. It steps only while the output register holds no older ring entry,
+  // so the entries in use stay contiguous from the oldest one to the tail.
   // An entry stays in use until its append is taken, so its index is not
   // handed out again while it sits in the output register. A claimed cell
   // is read from the copy buffer once its whole block is there, and the
   // copy buffer keeps the word in its RAM output until the append is taken.
   assign fire = out_valid_q && append_ready_i;
   assign out_free = !out_valid_q || fire;
+  assign block_go = out_free && block_pending && block_checked_q && !block_blocked_q
+      && filled_q[block_oldest.index];
+  assign head_block = block_kind_q[head_q];
   assign head_copy = copy_q[head_q];
   assign copy_filled = record_filled_i[record_q[head_q]];
-  assign copy_valid_o = out_free && used_q[head_q] && head_copy && copy_filled;
+  assign copy_valid_o = out_free && !block_go && used_q[head_q] && head_copy && copy_filled;
   assign copy_record_o = record_q[head_q];
   assign copy_beat_o = beat_q[head_q];
   assign copy_hold_o = out_valid_q && out_copy_q && !fire;
-  assign load = out_free && used_q[head_q]
+  assign load = out_free && !block_go && used_q[head_q] && !head_block
       && (head_copy ? copy_filled && copy_ready_i : filled_q[head_q]);
+  assign skip = used_q[head_q] && head_block && sent_q[head_q]
+      && (!out_valid_q || out_block_q || fire);
 
   pbm_ram_1r1w #(
       .DEPTH(ENTRIES),
@@ -153,23 +242,27 @@ module pbm_append_buffer
       .write_en_i  (cell_valid_i),
       .write_addr_i(cell_index_i),
       .write_data_i({cell_tag_i, cell_data_i}),
-      .read_en_i   (load && !block_kind_q[head_q] && !head_copy),
+      .read_en_i   (load && !head_copy),
       .read_addr_i (head_q),
       .read_data_o (read_word)
   );
 
+  // Entry flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q   <= '0;
       filled_q <= '0;
+      sent_q   <= '0;
     end else if (clear_i) begin
       used_q   <= '0;
       filled_q <= '0;
+      sent_q   <= '0;
     end else begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
         if (alloc_valid_i && in_range[i]) begin
           used_q[i]   <= 1'b1;
           filled_q[i] <= 1'b0;
+          sent_q[i]   <= 1'b0;
         end
       end
       if (cell_valid_i) begin
@@ -178,12 +271,19 @@ module pbm_append_buffer
       if (block_valid_i) begin
         filled_q[block_index_i] <= 1'b1;
       end
-      if (fire) begin
+      if (fire && out_block_q) begin
+        sent_q[out_index_q] <= 1'b1;
+      end
+      if (fire && !out_block_q) begin
         used_q[out_index_q] <= 1'b0;
+      end
+      if (skip) begin
+        used_q[head_q] <= 1'b0;
       end
     end
   end
 
+  // Entry fields
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       if (alloc_valid_i && in_range[i]) begin
@@ -203,6 +303,7 @@ module pbm_append_buffer
     end
   end
 
+  // Ring pointers and output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q            <= '0;
@@ -233,23 +334,35 @@ module pbm_append_buffer
       if (alloc_valid_i) begin
         tail_q <= tail_q + index_t'(alloc_cells_i);
       end
+      if (load || skip) begin
+        head_q <= head_q + 1'b1;
+      end
       count_q <= count_d;
-      free_q  <= count_t'(ENTRIES) - count_d;
+      free_q  <= block_full_d ? '0 : count_t'(ENTRIES) - count_d;
       spare_q <= spare_d;
-      if (load) begin
-        head_q            <= head_q + 1'b1;
+      if (block_go) begin
         out_valid_q       <= 1'b1;
-        out_index_q       <= head_q;
-        out_block_q       <= block_kind_q[head_q];
-        out_grantless_q   <= grantless_q[head_q];
-        out_last_q        <= last_q[head_q];
-        out_copy_q        <= head_copy;
-        out_record_q      <= record_q[head_q];
-        out_beat_q        <= beat_q[head_q];
-        out_queue_q       <= queue_q[head_q];
-        out_page_q        <= page_q[head_q];
-        out_block_index_q <= block_q[head_q];
-        out_poison_q      <= poison_q[head_q];
+        out_index_q       <= block_oldest.index;
+        out_block_q       <= 1'b1;
+        out_grantless_q   <= 1'b0;
+        out_last_q        <= 1'b1;
+        out_copy_q        <= 1'b0;
+        out_record_q      <= '0;
+        out_beat_q        <= '0;
+        out_queue_q       <= block_oldest.queue;
+        out_page_q        <= page_q[block_oldest.index];
+        out_block_index_q <= block_q[block_oldest.index];
+        out_poison_q      <= poison_q[block_oldest.index];
+      end else if (load) begin
+        out_valid_q     <= 1'b1;
+        out_index_q     <= head_q;
+        out_block_q     <= 1'b0;
+        out_grantless_q <= grantless_q[head_q];
+        out_last_q      <= last_q[head_q];
+        out_copy_q      <= head_copy;
+        out_record_q    <= record_q[head_q];
+        out_beat_q      <= beat_q[head_q];
+        out_queue_q     <= queue_q[head_q];
       end else if (fire) begin
         out_valid_q <= 1'b0;
       end
@@ -278,9 +391,11 @@ module pbm_append_buffer
   assign claim_done_index_o = out_record_q;
 
   // Flush match
+  // A reservation whose append has been taken keeps its entry until the ring
+  // head steps over it, but no longer counts as pending.
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      queue_match[i] = used_q[i] && queue_q[i] == match_queue_i;
+      queue_match[i] = used_q[i] && !sent_q[i] && queue_q[i] == match_queue_i;
     end
   end
 
@@ -291,25 +406,44 @@ module pbm_append_buffer
   assign spare_o = spare_q;
 
   // Assertions
-  logic cell_fill_bad;
-  logic block_fill_bad;
+  logic   cell_fill_bad;
+  logic   block_fill_bad;
+  logic   block_entry_bad;
+  logic   out_ring_entry;
+  logic   block_full;
+  count_t ring_span;
 
   assign cell_fill_bad = cell_valid_i && (!used_q[cell_index_i] || filled_q[cell_index_i]
       || block_kind_q[cell_index_i] || copy_q[cell_index_i]);
   assign block_fill_bad = block_valid_i && (!used_q[block_index_i] || filled_q[block_index_i]
       || !block_kind_q[block_index_i]);
+  assign block_entry_bad = block_pending && (!used_q[block_oldest.index]
+      || !block_kind_q[block_oldest.index] || sent_q[block_oldest.index]
+      || queue_q[block_oldest.index] != block_oldest.queue);
+  assign out_ring_entry = out_valid_q && !out_block_q;
+  assign ring_span = count_q - count_t'(out_ring_entry);
+  assign block_full = block_count == block_count_t'(BLOCK_ENTRIES);
 
   `PBM_ASSERT_NEVER(alloc_overflow_a, alloc_valid_i && alloc_cells_i > free_o)
   `PBM_ASSERT_NEVER(alloc_empty_a, alloc_valid_i && alloc_cells_i == '0)
   `PBM_ASSERT_NEVER(copy_block_a, alloc_valid_i && alloc_copy_i && alloc_kind_i == APPEND_BLOCK)
   `PBM_ASSERT_NEVER(copy_grantless_a, alloc_valid_i && alloc_copy_i && alloc_grantless_i)
+  `PBM_ASSERT_NEVER(block_shape_a,
+                    block_push && (alloc_cells_i != count_t'(1) || alloc_grantless_i))
+  `PBM_ASSERT_NEVER(block_overflow_a, block_push && !block_push_ready)
   `PBM_ASSERT_NEVER(cell_fill_a, cell_fill_bad)
   `PBM_ASSERT_NEVER(block_fill_a, block_fill_bad)
   `PBM_ASSERT_NEVER(fill_collision_a,
                     cell_valid_i && block_valid_i && cell_index_i == block_index_i)
+  `PBM_ASSERT_NEVER(block_entry_a, block_entry_bad)
+  `PBM_ASSERT_NEVER(block_order_a, block_go && |block_wait)
+  `PBM_ASSERT(block_ahead_a, !block_pending || {1'b0, block_offset} < ring_span)
+  `PBM_ASSERT(out_behind_head_a, !out_ring_entry || out_index_q == head_q - 1'b1)
   `PBM_ASSERT(count_range_a, count_q <= count_t'(ENTRIES))
-  `PBM_ASSERT(free_exact_a, free_q == count_t'(ENTRIES) - count_q)
+  `PBM_ASSERT(free_exact_a, free_q == (block_full ? '0 : count_t'(ENTRIES) - count_q))
   `PBM_ASSERT_STABLE(append_stable_a, append_valid_o, append_ready_i, append_o)
   `PBM_ASSERT_KNOWN(append_valid_known_a, append_valid_o)
+  `PBM_COVER(block_bypass_c, block_go && block_oldest.index != head_q)
+  `PBM_COVER(block_full_c, block_full)
 
 endmodule
