@@ -124,6 +124,10 @@ module pbm_append_buffer
   logic copy_filled;
   logic load;
   logic skip;
+  index_t head_next;
+  logic step_over;
+  logic out_gap_q;
+  count_t released;
   logic [WORD_BITS-1:0] read_word;
 
   // Block reservations
@@ -202,8 +206,8 @@ module pbm_append_buffer
   // count, so they are exact in every cycle.
   // No entry is offered while the reservation FIFO is full, because a
   // block reservation takes one entry of each.
-  assign count_d = count_q + (alloc_valid_i ? alloc_cells_i : '0)
-      - count_t'(fire && !out_block_q) - count_t'(skip);
+  assign released = (fire && !out_block_q) ? count_t'(out_gap_q) + 1'b1 : '0;
+  assign count_d = count_q + (alloc_valid_i ? alloc_cells_i : '0) - released - count_t'(skip);
   assign spare_d = (count_d < count_t'(ENTRIES - RESERVE))
       ? count_t'(ENTRIES - RESERVE) - count_d : '0;
   assign block_full_d = block_count + block_count_t'(block_push) - block_count_t'(block_go)
@@ -212,8 +216,10 @@ module pbm_append_buffer
   // Pick the next append
   // A filled reservation goes ahead of the ring head. The ring head waits at
   // a reservation that has not left, and steps over one whose append has been
-  // taken. It steps only while the output register holds no older ring entry,
-  // so the entries in use stay contiguous from the oldest one to the tail.
+  // taken, in the same cycle as it loads the entry before it. A stepped-over
+  // entry is freed with the older entry in the output register, so the
+  // entries in use stay contiguous from the oldest one to the tail. The head
+  // steps on its own only while the output register holds no older ring entry.
   // An entry stays in use until its append is taken, so its index is not
   // handed out again while it sits in the output register. A claimed cell
   // is read from the copy buffer once its whole block is there, and the
@@ -233,6 +239,8 @@ module pbm_append_buffer
       && (head_copy ? copy_filled && copy_ready_i : filled_q[head_q]);
   assign skip = used_q[head_q] && head_block && sent_q[head_q]
       && (!out_valid_q || out_block_q || fire);
+  assign head_next = head_q + 1'b1;
+  assign step_over = load && used_q[head_next] && block_kind_q[head_next] && sent_q[head_next];
 
   pbm_ram_1r1w #(
       .DEPTH(ENTRIES),
@@ -280,6 +288,9 @@ module pbm_append_buffer
       if (skip) begin
         used_q[head_q] <= 1'b0;
       end
+      if (step_over) begin
+        used_q[head_next] <= 1'b0;
+      end
     end
   end
 
@@ -312,6 +323,7 @@ module pbm_append_buffer
       free_q            <= count_t'(ENTRIES);
       spare_q           <= count_t'(ENTRIES - RESERVE);
       out_valid_q       <= 1'b0;
+      out_gap_q         <= 1'b0;
       out_index_q       <= '0;
       out_block_q       <= 1'b0;
       out_grantless_q   <= 1'b0;
@@ -330,18 +342,20 @@ module pbm_append_buffer
       free_q      <= count_t'(ENTRIES);
       spare_q     <= count_t'(ENTRIES - RESERVE);
       out_valid_q <= 1'b0;
+      out_gap_q   <= 1'b0;
     end else begin
       if (alloc_valid_i) begin
         tail_q <= tail_q + index_t'(alloc_cells_i);
       end
       if (load || skip) begin
-        head_q <= head_q + 1'b1;
+        head_q <= head_next + index_t'(step_over);
       end
       count_q <= count_d;
       free_q  <= block_full_d ? '0 : count_t'(ENTRIES) - count_d;
       spare_q <= spare_d;
       if (block_go) begin
         out_valid_q       <= 1'b1;
+        out_gap_q         <= 1'b0;
         out_index_q       <= block_oldest.index;
         out_block_q       <= 1'b1;
         out_grantless_q   <= 1'b0;
@@ -355,6 +369,7 @@ module pbm_append_buffer
         out_poison_q      <= poison_q[block_oldest.index];
       end else if (load) begin
         out_valid_q     <= 1'b1;
+        out_gap_q       <= step_over;
         out_index_q     <= head_q;
         out_block_q     <= 1'b0;
         out_grantless_q <= grantless_q[head_q];
@@ -365,6 +380,7 @@ module pbm_append_buffer
         out_queue_q     <= queue_q[head_q];
       end else if (fire) begin
         out_valid_q <= 1'b0;
+        out_gap_q   <= 1'b0;
       end
     end
   end
@@ -412,6 +428,7 @@ module pbm_append_buffer
   logic   out_ring_entry;
   logic   block_full;
   count_t ring_span;
+  index_t oldest;
 
   assign cell_fill_bad = cell_valid_i && (!used_q[cell_index_i] || filled_q[cell_index_i]
       || block_kind_q[cell_index_i] || copy_q[cell_index_i]);
@@ -421,7 +438,8 @@ module pbm_append_buffer
       || !block_kind_q[block_oldest.index] || sent_q[block_oldest.index]
       || queue_q[block_oldest.index] != block_oldest.queue);
   assign out_ring_entry = out_valid_q && !out_block_q;
-  assign ring_span = count_q - count_t'(out_ring_entry);
+  assign ring_span = count_q - (out_ring_entry ? count_t'(out_gap_q) + 1'b1 : '0);
+  assign oldest = out_ring_entry ? out_index_q : head_q;
   assign block_full = block_count == block_count_t'(BLOCK_ENTRIES);
 
   `PBM_ASSERT_NEVER(alloc_overflow_a, alloc_valid_i && alloc_cells_i > free_o)
@@ -438,12 +456,16 @@ module pbm_append_buffer
   `PBM_ASSERT_NEVER(block_entry_a, block_entry_bad)
   `PBM_ASSERT_NEVER(block_order_a, block_go && |block_wait)
   `PBM_ASSERT(block_ahead_a, !block_pending || {1'b0, block_offset} < ring_span)
-  `PBM_ASSERT(out_behind_head_a, !out_ring_entry || out_index_q == head_q - 1'b1)
+  `PBM_ASSERT(out_behind_head_a,
+              !out_ring_entry || out_index_q == head_q - 1'b1 - index_t'(out_gap_q))
+  `PBM_ASSERT(count_span_a, index_t'(count_q) == tail_q - oldest)
+  `PBM_ASSERT_NEVER(gap_without_entry_a, out_gap_q && !out_ring_entry)
   `PBM_ASSERT(count_range_a, count_q <= count_t'(ENTRIES))
   `PBM_ASSERT(free_exact_a, free_q == (block_full ? '0 : count_t'(ENTRIES) - count_q))
   `PBM_ASSERT_STABLE(append_stable_a, append_valid_o, append_ready_i, append_o)
   `PBM_ASSERT_KNOWN(append_valid_known_a, append_valid_o)
   `PBM_COVER(block_bypass_c, block_go && block_oldest.index != head_q)
   `PBM_COVER(block_full_c, block_full)
+  `PBM_COVER(step_over_c, step_over)
 
 endmodule
