@@ -699,7 +699,13 @@ takes 16 waiting decisions, 64 cycles of grants in low-latency mode.
        tail data for a ``CELL`` or by the ``CONSUME`` response for a
        ``BLOCK``, through an output register. The b entries of a claim leave
        once the claimed block is complete in the copy buffer, and read their
-       cells from it.
+       cells from it. Every ``BLOCK`` entry is also queued in an 8-entry
+       FIFO, and the oldest one leaves ahead of the ring head once it is
+       filled and no older ring entry of its queue is waiting (a registered
+       compare over the 64 entries). The ring head waits at a ``BLOCK``
+       entry until it has left and then steps over it, so the appends of one
+       queue keep their order. While the FIFO is full the ring reports no
+       free entry.
 
 **Page allocator.** A request is taken every other cycle. In the cycle after
 acceptance the chain is looked up (from the chain RAM or from the write of
@@ -1062,8 +1068,9 @@ allocations for waits, which are not derived from a worst case.
      - 4
      - 4
    * - Head-append wait
-     - ring entry filled, output register. The budget covers earlier ring
-       entries (transfer cells and reservations), which leave one per cycle.
+     - ring entry filled, output register. The budget covers earlier
+       reservations, and earlier ring entries of the same queue, which leave
+       one per cycle.
      - 2
      - 40
    * - Reservation

@@ -125,6 +125,8 @@ module pbm_tail_picks
   logic urgent_pick;
   logic urgent_busy_q;
   logic urgent_short;
+  logic urgent_short_q;
+  logic urgent_hold;
   logic urgent_resolve;
   logic urgent_pop;
   logic size_urgent_q;
@@ -216,7 +218,7 @@ module pbm_tail_picks
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .request_i   (transfer_ready_i),
-      .hold_i      (retry_valid_q || urgent_valid),
+      .hold_i      (retry_valid_q || urgent_pick || urgent_hold),
       .pick_valid_o(transfer_pick_valid),
       .pick_index_o(transfer_pick_queue)
   );
@@ -227,7 +229,7 @@ module pbm_tail_picks
   // of the find-first pick, which waits. Its queue so tries every three
   // cycles until it goes or its size is zero, and does not wait for a lap of
   // the find-first.
-  assign size_pick_valid = retry_valid_q || urgent_pick || (transfer_pick_valid && !urgent_valid);
+  assign size_pick_valid = retry_valid_q || urgent_pick || (transfer_pick_valid && !urgent_hold);
   always_comb begin
     size_pick_queue = transfer_pick_queue;
     if (retry_valid_q) begin
@@ -242,11 +244,13 @@ module pbm_tail_picks
   // cover, while one committed later has until its own request leaves. The
   // find-first serves ready queues in turn, so every credit decision also
   // queues its queue here, and the oldest goes ahead of the find-first until
-  // it has moved every cell its credit covers. The find-first waits while
-  // any decision does, so that other transfers take neither the append ring
-  // entries nor the read jobs that the owed cells need. A decision that
-  // finds the FIFO full is left to the find-first, because grants cannot
-  // wait.
+  // it has moved every cell its credit covers. In the lookahead modes the
+  // find-first waits while any decision does, so that cells committed after
+  // their grant take neither the append ring entries nor the read jobs that
+  // the owed cells need. In low-latency mode grantless transfers are as
+  // urgent, so the find-first waits only while the oldest decision lacks
+  // ring entries. A decision that finds the FIFO full is left to the
+  // find-first, because grants cannot wait.
   pbm_fifo #(
       .T    (queue_t),
       .DEPTH(URGENT_ENTRIES)
@@ -264,6 +268,7 @@ module pbm_tail_picks
   );
 
   assign urgent_pick = urgent_valid && !urgent_busy_q && !retry_valid_q && !clear_i;
+  assign urgent_hold = urgent_valid && (!grantless_i || urgent_short_q);
 
   // Settle the oldest credit transfer
   // It stays at the head when the ring cut it short, and leaves once a
@@ -335,6 +340,7 @@ module pbm_tail_picks
       size_urgent_q         <= 1'b0;
       transfer2_urgent_q    <= 1'b0;
       urgent_busy_q         <= 1'b0;
+      urgent_short_q        <= 1'b0;
       transfer2_valid_q     <= 1'b0;
       transfer2_queue_q     <= '0;
       transfer2_cells_q     <= '0;
@@ -379,11 +385,19 @@ module pbm_tail_picks
       older_pick_valid_q <= last_pick_valid_q;
       older_pick_queue_q <= last_pick_queue_q;
       if (clear_i) begin
-        urgent_busy_q <= 1'b0;
-      end else if (urgent_pick) begin
-        urgent_busy_q <= 1'b1;
-      end else if (urgent_resolve) begin
-        urgent_busy_q <= 1'b0;
+        urgent_busy_q  <= 1'b0;
+        urgent_short_q <= 1'b0;
+      end else begin
+        if (urgent_pick) begin
+          urgent_busy_q <= 1'b1;
+        end else if (urgent_resolve) begin
+          urgent_busy_q <= 1'b0;
+        end
+        if (urgent_pop) begin
+          urgent_short_q <= 1'b0;
+        end else if (transfer2_valid_q && transfer2_urgent_q) begin
+          urgent_short_q <= urgent_short;
+        end
       end
       if (clear_i) begin
         ahead_q      <= '0;
