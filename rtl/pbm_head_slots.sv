@@ -59,11 +59,14 @@ module pbm_head_slots
 
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PREFETCH_COUNT_BITS = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned LANE_DEPTH = PREFETCH_DEPTH / 2;
+  localparam int unsigned LANE_COUNT_BITS = $clog2(LANE_DEPTH + 1);
   localparam int unsigned LINKS = MAX_BLOCK_CELLS - 1;
 
   typedef logic [INDEX_BITS-1:0] index_t;
   typedef logic [INDEX_BITS:0] half_count_t;
   typedef logic [PREFETCH_COUNT_BITS-1:0] prefetch_count_t;
+  typedef logic [LANE_COUNT_BITS-1:0] lane_count_t;
 
   localparam half_count_t HALF_FULL = half_count_t'(HALF_SLOTS);
 
@@ -87,11 +90,15 @@ module pbm_head_slots
   logic [1:0] prefetch_push;
   logic [1:0] prefetch_push_ready;
   slot_t [1:0] prefetch_push_slot;
-  logic [1:0] prefetch_pop;
   logic [1:0] prefetch_valid;
+  logic [1:0] prefetch_pair;
   slot_t [1:0] prefetch_slot;
+  slot_t [1:0] prefetch_spare;
   prefetch_count_t [1:0] prefetch_count;
   logic [1:0] unused_push;
+  logic [1:0] cell_taken;
+  logic [1:0] fill_spare;
+  slot_t [1:0] fill_slot;
 
   // Group assembly and the ready group
   block_cells_t fill_count_d;
@@ -101,6 +108,7 @@ module pbm_head_slots
   slot_t [MAX_BLOCK_CELLS-1:0] ready_slot_q;
   logic ready_valid_q;
   block_cells_t ready_cells_q;
+  logic filled;
   logic assembled;
   logic move;
   logic [1:0] fill_open;
@@ -123,6 +131,19 @@ module pbm_head_slots
   slot_t [1:0] fetch_link_slot;
   slot_t [1:0] fetch_link_next;
   logic [1:0] fetch_link_write;
+  logic [LINKS-1:0] group_written;
+  logic [LINKS-1:0] fetch_written;
+
+  // Links still pending in the ready group
+  logic [LINKS-1:0] ready_linked_d;
+  logic [LINKS-1:0] ready_linked_q;
+  logic [LINKS-1:0] ready_mask;
+  logic [LINKS-1:0] ready_pending;
+  logic [LINKS-1:0] ready_written;
+  logic ready_linked;
+  logic [1:0] ready_found;
+  beat_t [1:0] ready_pick;
+  logic [1:0] ready_link_write;
 
   // Reclaim chain
   slot_t reclaim_head_d;
@@ -225,24 +246,32 @@ module pbm_head_slots
   assign reclaim_empty_o = (reclaim_count_q == '0) && !release_valid_q;
   assign release_valid_o = release_fire;
 
-  // Hand out the assembled group
+  // Hand out the ready group
   // A reservation takes the ready group, or the assembled one while no group
   // is ready, so back-to-back reservations need not wait for an assembly and
-  // the registered ready group adds no cycle. An assembled group that is not
-  // taken moves to the ready group, and assembly starts again at position 0
-  // in the cycle in which the assembled group leaves.
-  assign assembled = (fill_count_q == block_cells_i) && ((linked_q & link_mask) == link_mask);
-  assign move = assembled && (!ready_valid_q || group_take_i) && !clear_i;
+  // the registered ready group adds no cycle. A filled group moves to the
+  // ready group with any links still pending, and assembly starts again at
+  // position 0 in the cycle in which it leaves. A group is offered only once
+  // all its links are written.
+  assign filled = fill_count_q == block_cells_i;
+  assign move = filled && (!ready_valid_q || group_take_i) && !clear_i;
+  assign assembled = filled && ((linked_q & link_mask) == link_mask);
+  assign ready_linked = ready_pending == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_valid_q <= 1'b0;
+      ready_valid_q  <= 1'b0;
+      ready_linked_q <= '0;
     end else if (clear_i) begin
-      ready_valid_q <= 1'b0;
-    end else if (move) begin
-      ready_valid_q <= ready_valid_q || !group_take_i;
-    end else if (group_take_i) begin
-      ready_valid_q <= 1'b0;
+      ready_valid_q  <= 1'b0;
+      ready_linked_q <= '0;
+    end else begin
+      ready_linked_q <= ready_linked_d;
+      if (move) begin
+        ready_valid_q <= ready_valid_q || !group_take_i;
+      end else if (group_take_i) begin
+        ready_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -254,15 +283,20 @@ module pbm_head_slots
     end
   end
 
-  assign group_ready_o = ready_valid_q || assembled;
+  assign group_ready_o = ready_valid_q ? ready_linked : assembled;
   assign group_slots_o = ready_valid_q ? ready_slot_q : group_slot_q;
 
   // Assemble the next group
   // Position i of a group is taken from half i mod 2 where it can be, so the
   // beats of a block land in alternating halves. A half that has run dry is
   // replaced by the other, and each link is written to the bank of its slot.
+  // A half gives its spare slot to the group whenever it holds two, so a cell
+  // taking the lead slot in the same cycle does not hold the fill back.
   for (genvar h = 0; h < 2; h++) begin : g_fill_open
-    assign fill_open[h] = prefetch_valid[h] && !(cell_take_i && (cell_half_i == 1'(h))) && !clear_i;
+    assign cell_taken[h] = cell_take_i && (cell_half_i == 1'(h));
+    assign fill_open[h]  = (prefetch_pair[h] || (prefetch_valid[h] && !cell_taken[h])) && !clear_i;
+    assign fill_spare[h] = prefetch_pair[h];
+    assign fill_slot[h]  = fill_spare[h] ? prefetch_spare[h] : prefetch_slot[h];
   end
 
   assign fill_base   = move ? '0 : fill_count_q;
@@ -283,28 +317,40 @@ module pbm_head_slots
     for (int i = 0; i < LINKS; i++) begin
       link_mask[i]   = block_cells_t'(i + 1) < block_cells_i;
       link_filled[i] = block_cells_t'(i + 1) < fill_count_q;
+      ready_mask[i]  = block_cells_t'(i + 1) < ready_cells_q;
     end
-    link_pending = link_mask & link_filled & ~linked_q;
+    link_pending  = link_mask & link_filled & ~linked_q;
+    ready_pending = ready_mask & ~ready_linked_q;
   end
 
   assign fill_valid_o = fill;
-  assign fill_slot_o  = prefetch_slot;
+  assign fill_slot_o  = fill_slot;
 
   // Pick one pending link per bank, lowest position first
   always_comb begin
-    link_found = '0;
-    link_pick  = '0;
+    link_found  = '0;
+    link_pick   = '0;
+    ready_found = '0;
+    ready_pick  = '0;
     for (int i = LINKS - 1; i >= 0; i--) begin
       if (link_pending[i]) begin
         link_found[group_slot_q[i][0]] = 1'b1;
         link_pick[group_slot_q[i][0]]  = beat_t'(i);
       end
+      if (ready_pending[i]) begin
+        ready_found[ready_slot_q[i][0]] = 1'b1;
+        ready_pick[ready_slot_q[i][0]]  = beat_t'(i);
+      end
     end
   end
 
+  // Finish the ready group first, then the group in assembly
   for (genvar k = 0; k < 2; k++) begin : g_group_link
-    assign group_link_write[k] = link_found[k] && !link_write_busy_i[k] &&
-        !(splice && (splice_bank == 1'(k))) && !clear_i;
+    logic bank_open;
+
+    assign bank_open = !link_write_busy_i[k] && !(splice && (splice_bank == 1'(k))) && !clear_i;
+    assign ready_link_write[k] = ready_valid_q && ready_found[k] && bank_open;
+    assign group_link_write[k] = link_found[k] && bank_open && !ready_link_write[k];
   end
 
   // Write the links of this cycle's fetches directly
@@ -315,19 +361,20 @@ module pbm_head_slots
   assign fetch_link[0] = fill_first && (fill_base != '0);
   assign fetch_link_position[0] = beat_t'(fill_count_q - 1'b1);
   assign fetch_link_slot[0] = group_slot_q[fetch_link_position[0]];
-  assign fetch_link_next[0] = prefetch_slot[first_half];
+  assign fetch_link_next[0] = fill_slot[first_half];
 
   assign fetch_link[1] = fill_second;
   assign fetch_link_position[1] = beat_t'(fill_base);
-  assign fetch_link_slot[1] = prefetch_slot[first_half];
-  assign fetch_link_next[1] = prefetch_slot[!first_half];
+  assign fetch_link_slot[1] = fill_slot[first_half];
+  assign fetch_link_next[1] = fill_slot[!first_half];
 
   for (genvar j = 0; j < 2; j++) begin : g_fetch_link
     logic bank_free;
 
     assign fetch_link_bank[j] = fetch_link_slot[j][0];
     assign bank_free = !link_write_busy_i[fetch_link_bank[j]] &&
-        !group_link_write[fetch_link_bank[j]] && !(splice && (splice_bank == fetch_link_bank[j]));
+        !ready_link_write[fetch_link_bank[j]] && !group_link_write[fetch_link_bank[j]] &&
+        !(splice && (splice_bank == fetch_link_bank[j]));
     if (j == 0) begin : g_first
       assign fetch_link_write[j] = fetch_link[j] && bank_free && !clear_i;
     end else begin : g_second
@@ -337,12 +384,17 @@ module pbm_head_slots
   end
 
   always_comb begin
-    link_write_en_o   = group_link_write;
+    link_write_en_o   = ready_link_write | group_link_write;
     link_write_addr_o = '0;
     link_write_data_o = '0;
     for (int k = 0; k < 2; k++) begin
-      link_write_addr_o[k] = group_slot_q[link_pick[k]][SLOT_BITS-1:1];
-      link_write_data_o[k] = group_slot_q[link_pick[k]+1'b1];
+      if (ready_link_write[k]) begin
+        link_write_addr_o[k] = ready_slot_q[ready_pick[k]][SLOT_BITS-1:1];
+        link_write_data_o[k] = ready_slot_q[ready_pick[k]+1'b1];
+      end else begin
+        link_write_addr_o[k] = group_slot_q[link_pick[k]][SLOT_BITS-1:1];
+        link_write_data_o[k] = group_slot_q[link_pick[k]+1'b1];
+      end
     end
     for (int j = 0; j < 2; j++) begin
       if (fetch_link_write[j]) begin
@@ -358,18 +410,27 @@ module pbm_head_slots
     end
   end
 
-  // An assembled group has no link pending, so a move clears no new link
+  // Track written links
+  // Pending links written in the cycle of a move belong to the leaving group,
+  // and fetch links in that cycle already to the next one.
   always_comb begin
-    fill_count_d = fill_base + block_cells_t'(fill_first) + block_cells_t'(fill_second);
-    linked_d     = move ? '0 : linked_q;
+    group_written = '0;
+    fetch_written = '0;
+    ready_written = '0;
     for (int h = 0; h < 2; h++) begin
       if (group_link_write[h]) begin
-        linked_d[link_pick[h]] = 1'b1;
+        group_written[link_pick[h]] = 1'b1;
       end
       if (fetch_link_write[h]) begin
-        linked_d[fetch_link_position[h]] = 1'b1;
+        fetch_written[fetch_link_position[h]] = 1'b1;
+      end
+      if (ready_link_write[h]) begin
+        ready_written[ready_pick[h]] = 1'b1;
       end
     end
+    fill_count_d = fill_base + block_cells_t'(fill_first) + block_cells_t'(fill_second);
+    linked_d = (move ? '0 : (linked_q | group_written)) | fetch_written;
+    ready_linked_d = move ? (linked_q | group_written) : (ready_linked_q | ready_written);
     if (clear_i) begin
       fill_count_d = '0;
       linked_d     = '0;
@@ -389,7 +450,7 @@ module pbm_head_slots
   always_ff @(posedge clk_i) begin
     for (int h = 0; h < 2; h++) begin
       if (fill[h]) begin
-        group_slot_q[fill_position[h]] <= prefetch_slot[h];
+        group_slot_q[fill_position[h]] <= fill_slot[h];
       end
     end
   end
@@ -400,6 +461,15 @@ module pbm_head_slots
   for (genvar h = 0; h < 2; h++) begin : g_half
     logic unused_left;
     logic free_write;
+    logic fuller;
+    logic lead;
+    logic push_lane;
+    logic [1:0] lane_push;
+    logic [1:0] lane_push_ready;
+    logic [1:0] lane_pop;
+    logic [1:0] lane_valid;
+    slot_t [1:0] lane_slot;
+    lane_count_t [1:0] lane_count;
 
     assign unused_left = unused_q[h] != HALF_FULL;
     assign unused_push[h] = unused_left && prefetch_push_ready[h] && !clear_i;
@@ -411,7 +481,6 @@ module pbm_head_slots
     assign prefetch_push[h] = unused_push[h] || (ring_pending_q[h] && !clear_i);
     assign prefetch_push_slot[h] = unused_push[h] ? slot_t'({unused_q[h][INDEX_BITS-1:0], 1'(h)}) :
         slot_t'({ring_read_data[h], 1'(h)});
-    assign prefetch_pop[h] = (cell_take_i && (cell_half_i == 1'(h))) || fill[h];
 
     // Egress frees win the ring write port over the reclaim walk
     assign free_write = free_valid_i && (free_slot_i[0] == 1'(h));
@@ -475,21 +544,48 @@ module pbm_head_slots
         .read_data_o (ring_read_data[h])
     );
 
-    pbm_fifo #(
-        .T    (slot_t),
-        .DEPTH(PREFETCH_DEPTH)
-    ) u_prefetch (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .clear_i     (clear_i),
-        .push_valid_i(prefetch_push[h]),
-        .push_ready_o(prefetch_push_ready[h]),
-        .push_data_i (prefetch_push_slot[h]),
-        .pop_valid_o (prefetch_valid[h]),
-        .pop_ready_i (prefetch_pop[h]),
-        .pop_data_o  (prefetch_slot[h]),
-        .count_o     (prefetch_count[h])
-    );
+    // Split the prefetch into two lanes so that a half can give two slots a cycle
+    // While both lanes hold slots, cells take from the emptier lane and the
+    // group fill from the fuller one, because fills are the more frequent.
+    // Pushes go to the emptier lane, which always has room while the half is
+    // not full. With one lane empty, both take from the other.
+    assign fuller = lane_count[1] > lane_count[0];
+    assign lead = prefetch_pair[h] ? !fuller : lane_valid[1];
+    assign push_lane = lane_count[0] > lane_count[1];
+
+    for (genvar l = 0; l < 2; l++) begin : g_lane
+      assign lane_push[l] = prefetch_push[h] && (push_lane == 1'(l));
+      assign lane_pop[l] = (lead == 1'(l)) ? (cell_taken[h] || (fill[h] && !fill_spare[h])) :
+          (fill[h] && fill_spare[h]);
+
+      pbm_fifo #(
+          .T    (slot_t),
+          .DEPTH(LANE_DEPTH)
+      ) u_prefetch (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .clear_i     (clear_i),
+          .push_valid_i(lane_push[l]),
+          .push_ready_o(lane_push_ready[l]),
+          .push_data_i (prefetch_push_slot[h]),
+          .pop_valid_o (lane_valid[l]),
+          .pop_ready_i (lane_pop[l]),
+          .pop_data_o  (lane_slot[l]),
+          .count_o     (lane_count[l])
+      );
+    end
+
+    assign prefetch_count[h] = prefetch_count_t'(lane_count[0]) + prefetch_count_t'(lane_count[1]);
+    assign prefetch_push_ready[h] = prefetch_count[h] != prefetch_count_t'(PREFETCH_DEPTH);
+    assign prefetch_valid[h] = |lane_valid;
+    assign prefetch_pair[h] = &lane_valid;
+    assign prefetch_slot[h] = lane_slot[lead];
+    assign prefetch_spare[h] = lane_slot[!lead];
+
+    // Lane assertions
+    `PBM_ASSERT_NEVER(lane_overflow_a, |(lane_push & ~lane_push_ready))
+    `PBM_ASSERT_NEVER(lane_underflow_a, |(lane_pop & ~lane_valid))
+    `PBM_ASSERT_NEVER(spare_without_pair_a, fill[h] && fill_spare[h] && !prefetch_pair[h])
   end
 
   assign cell_valid_o = prefetch_valid;
@@ -532,7 +628,9 @@ module pbm_head_slots
 
   `PBM_ASSERT_NEVER(cell_take_empty_a, cell_take_i && !prefetch_valid[cell_half_i])
   `PBM_ASSERT_NEVER(group_take_early_a, group_take_i && !group_ready_o)
-  `PBM_ASSERT_NEVER(group_link_after_move_a, move && (|link_pending))
+  `PBM_ASSERT_NEVER(group_take_unlinked_a,
+                    group_take_i && (ready_valid_q ? (|ready_pending) : (|(link_mask & ~linked_q))))
+  `PBM_ASSERT_NEVER(ready_overwrite_a, move && ready_valid_q && !group_take_i)
   `PBM_ASSERT_NEVER(
       fetch_link_twice_a,
       fetch_link_write[0] && fetch_link_write[1] && (fetch_link_bank[0] == fetch_link_bank[1]))
@@ -552,6 +650,8 @@ module pbm_head_slots
                       ring_write[h] && !ring_read[h] && (ring_count_q[h] == HALF_FULL))
     `PBM_ASSERT_NEVER(prefetch_overflow_a, prefetch_push[h] && !prefetch_push_ready[h])
     `PBM_ASSERT_NEVER(group_link_clash_a, group_link_write[h] && link_write_busy_i[h])
+    `PBM_ASSERT_NEVER(ready_link_clash_a,
+                      ready_link_write[h] && (link_write_busy_i[h] || group_link_write[h]))
   end
 
 endmodule
