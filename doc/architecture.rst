@@ -885,16 +885,18 @@ every entry in the pipeline plus the next exit, and no exit stalls. A
 ``CELL`` append is written to the head cell RAM in its handshake cycle. A
 ``BLOCK`` append takes a group of b slots, links it to the queue's head list
 and enters the 4-entry read command FIFO in the same cycle. Groups are
-assembled from the two per-half prefetches, two slots per cycle, and the
-b - 1 links of a group are written before it is offered. A link is written
-in the cycle in which its second slot is fetched, and a link whose bank is
-taken by a list append or another link in that cycle is written later. An
-assembled group that is not taken at once moves to a ready register, and
-the next assembly starts in the cycle in which a group leaves the assembly.
-A reservation takes the ready group if there is one, and the assembled group
-otherwise. With both link banks free an assembly takes b/2 cycles (2 for
-b = 4), fewer than the b cycles between grants, so reservations that queue
-in the append ring drain faster than grants arrive. The ready and
+assembled from the two per-half prefetches, two slots per cycle. Each half's
+prefetch holds its four slots in two lanes, so a ``CELL`` append and the
+group fill can both take a slot from one half in the same cycle, and the
+slots of a group are in after b/2 cycles (2 for b = 4) whenever the
+prefetches hold slots, fewer than the b cycles between grants. A group with
+all its slots moves to the ready register at once, and the next assembly
+starts.
+A link is written in the cycle in which its second slot is fetched, and a
+link whose bank is taken by a list append or another link in that cycle is
+written later, the ready group's links first. A group is offered only once
+its b - 1 links are written. A reservation takes the ready group if there is
+one, and the assembled group otherwise. The ready and
 assembling groups hold up to 2b slots that no transferred cell can take. The head SRAM has room for them
 above the head bound in every mode (4,064 + 32 = 4,096 slots in mode 1).
 
@@ -1141,9 +1143,7 @@ reservation by one advance cycle, the read command to landing step held up
 to the memory's 128 cycles, and the grant to reservation step, which the
 path table budgets at 55 cycles for routing, page lookup and the
 head-append wait, took up to 96, while the block cells still fitted in L
-because the other waits were shorter than their budgets. The runs that
-exceed L lose the time in the step from a credit grant to the head append
-of its cells.
+because the other waits were shorter than their budgets.
 
 **Low-latency path.** In mode 2 the path from a grant to TVALID is longer
 than the request-to-cell delay of 136 cycles (D = 132 plus the 4-cycle egress

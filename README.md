@@ -128,15 +128,15 @@ contract allows, write acceptance at its stall limit).
 | Head misses, use case 1, modes 0 and 1 | 0 | 0 in all 24 runs | `make test` (`top_uc1_*`) |
 | Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all 24 runs | `make test` (`top_uc1_*`) |
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
-| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision (`latency_cover_a`, in every top-level run) | 120 to 149 in the 12 mode 0 runs and 133 to 161 in the 12 mode 1 runs; 20 runs of 15 other top-level tests exceed L (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
-| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,762 and 4,040 | `make test` (`top_uc1_*`) |
+| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision (`latency_cover_a`, in every top-level run) | 85 to 149 in the 12 mode 0 runs and 106 to 147 in the 12 mode 1 runs; one run of another top-level test exceeds L (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
+| `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,763 and 4,040 | `make test` (`top_uc1_*`) |
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,622 and 3,894, which every top-level run checks) | 3,599 and 3,855 | `make test` (`top_uc1_*`) |
 | Claimed and re-read cells, use case 1, modes 0 and 1 | claims sent from the copy buffer, no second tail read | at most 0.46% of cells claimed (the fill-then-drain runs), none in the uniform and hot-spot runs, and 0 tail re-reads in every run; 1.99% claimed and 0 re-read in `top_tail_claims_every_queue_chased` | `make test` (`top_uc1_*`, `top_tail_claims_every_queue_chased`, the `claimed` lines) |
 | Head misses and tail overflows, use case 1, mode 2 | 0 | 0 in all 12 runs (no DRAM traffic at these backlogs) | `make test` (`top_uc1_mode2_*`) |
 | Request-to-cell delay, use case 1, mode 2 | 136 cycles for every cell | every cell at 136 | `make test` (`top_uc1_mode2_*`) |
 | `HEAD_HIGH_WATER`, mode 2 | at most 3,144 (derived below) | 1,210 in use case 1, 3,034 in use case 2, 3,066 under output backpressure, 2,960 in the DR-12 run | `make test` (`top_uc1_mode2_*`, `top_uc2_mode2_*`, `top_backpressure_mode2`, `top_dr12_*`) |
 | Request-to-cell delay, mode 2, deep backlogs and the memory model at its longest read setting (use case 2) | constant, at most 140 cycles (136 by design) | every cell at 136 in the uniform, hot-spot and fill-then-drain runs of the seeds `birch`, `juniper` and `quince` (61.6% to 70.1% of about 8,250 reads in the uniform runs and 89.5% to 98.7% of about 7,800 in the hot-spot runs returned exactly 128 cycles after ARVALID, write acceptance at its stall limit) | `make test` (`top_uc2_mode2_*`) |
-| Request-to-cell delay, requests back to back for stretches of up to D cycles at 97.7% on average | every cell at its mode's fixed delay, no head miss, within L | every cell at 3,804 and 136 in modes 0 and 2 (mode 2 at the `max` read setting), no head miss, latency cover 184 in mode 0; mode 1 exceeds L (see Known issues) | `make test` (`top_back_to_back_*`) |
+| Request-to-cell delay, requests back to back for stretches of up to D cycles at 97.7% on average | every cell at its mode's fixed delay, no head miss, within L | every cell at 3,804, 4,068 and 136 in modes 0, 1 and 2 (mode 2 at the `max` read setting), no head miss, latency cover 147 and 151 in modes 0 and 1 | `make test` (`top_back_to_back_*`) |
 | Write bursts per cycle, mode 2 at the memory's latency and stall limits (DR-12) | 0.244 (97.7% arrivals) | 0.2437 over the second half of the fill, where the arrivals need 0.2442 | `make test` (`top_dr12_writes_at_max_latency_mode2`) |
 | AXI bursts per departed cell (use case 3) | below 1/20 | 0 bursts for 6,052, 6,038 and 6,065 departed cells in modes 0, 1 and 2 | `make test` (`top_power_*`) |
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 422,950 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
@@ -216,9 +216,9 @@ is instant. The block changes three things.
    with 56 cycles budgeted for waits (see "Bounds and latency" in
    `doc/architecture.rst`). At most one request passes per advance cycle, so
    at most L cells that ECQF counts as gone are still in the head. In the
-   use case 1 runs every cell is visible within 167 advance cycles of its
-   decision, but runs that start with a backlog of cells in the tail exceed
-   L (see Known issues).
+   use case 1 runs every cell is visible within 149 advance cycles of its
+   decision, and one run with writes stalled and the tail full exceeds L
+   (see Known issues).
 3. **Read-out.** One more slot is kept for the cell that egress is reading.
 
 The delay line therefore holds D = (Q+1)(b-1) + 1 + L entries, a cell leaves
@@ -374,113 +374,59 @@ times out, crashes or does not build fails `make test`.
 - In mode 2, `top_mode2_fill_then_drain` (seed `birch`) has head misses
   within the memory contract and the line rate: 2,500 cells round robin
   over the 64 queues, then uniform arrivals while one queue at a time is
-  drained, with random memory. The first late cell is of queue 49, due in
-  cycle 5,741 and seen in 5,742, and `HEAD_MISSES` reaches 44. The run makes
-  no DRAM access, so its misses come from the transfer path: the credit
-  transfers of the drained queue share the append ring and the tail read
-  port with grantless transfers of the other queues, and a credit transfer
-  cut short by the free ring entries leaves its other cells to a later
-  pick. Two tries at keeping a cut-short credit transfer in the retry loop,
-  for every transfer and for credit transfers only, gave 112 and 118
-  misses, so neither is in the design.
-- Block reservations no longer wait for their slot group, but a `BLOCK`
-  entry still waits in the append ring behind earlier entries of other
-  queues. In a probe of `top_mode2_one_queue_from_dram` on the design
-  without the transfer retry, it waited 11.8 cycles on average and grant to
-  ARVALID took up to 37 cycles, against the 11 that "Low-latency mode"
-  budgets, with 43 head misses. With the retry the run passes, but the wait
-  has no bound. Removing it needs the append ring to let a filled `BLOCK`
-  entry leave ahead of older entries of other queues while it stays behind
-  entries of its own queue.
+  drained, with random memory. The run makes no DRAM access, and
+  `HEAD_MISSES` reaches 16. The first late cell is of queue 57, due in cycle
+  6,483 and seen in 6,485, and the latest is 31 cycles late. When the drain
+  moves to a new queue, its grants come every 4 cycles, but the credit
+  decisions of the other queues, which receive grants ahead of their
+  requests, fill the 16-entry credit FIFO, and the new queue's credits wait
+  behind them and behind the grantless transfers that share the tail read
+  port. Holding the find-first while any credit decision waits, as the
+  lookahead modes do, removed every miss of this run in a build without the
+  two-lane slot prefetch, but in that build
+  `top_mode2_threshold_lowered_hot_spot` and `top_mode2_band_lazy_zero`
+  (seeds `sorrel` and `maple`) had 2, 6 and 7 head misses, most likely
+  because their queues need grantless transfers as urgently. Ordering
+  credit transfers by the queue's C(q) - A(q) instead of by decision was
+  not tried.
+- A head slot group is offered only once its b - 1 links are written, and
+  a link whose bank a list append takes waits for a free cycle. The slots of
+  a group are in after b/2 cycles, but in `top_mode2_one_queue_from_dram_busy`
+  (seeds `birch` and `alder`, a temporary probe, not in the suite) a group's
+  links were complete 3 to 11 cycles after its assembly started, most within
+  5, while the next group assembled behind it. The run has no head miss, but
+  this wait has no bound, and the 13-cycle `READ_ID_LEAD` and the 130-cycle
+  token budget below do not count it.
 - The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
   request-to-cell delay, and the head target covers the difference. The
-  10 cycles from a grant to its read command were not shortened, and with
-  entries ahead of a block in the append ring they grow (see the item
-  above).
+  10 cycles from a grant to its read command were not shortened.
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
   DR-12, DR-15 and DR-16 runs.
-- The latency cover L = 208 is exceeded in 20 runs of 15 top-level tests,
-  each marked as a known failure. The simulation-only checker
-  `pbm_cover_checker` counts, for every cell in modes 0 and 1, the advance
-  cycles from the request event that ended its grant's decision period, or
-  from its commit if that came after the grant, to the cycle in which egress
-  can see the cell. Its assertion `latency_cover_a` is compiled into every
-  top-level run and stops the run at the first cell over L, whose steps the
-  checker prints with the simulation time of each (`make test`, the
-  `latency cover:` lines). Passing runs log their largest figure: the use
-  case 1 runs stay within L (at most 149 in mode 0 and 161 in mode 1), as
-  do `top_cover_block_path_mode1` (203), `top_mode_change_all_transitions`
-  (190), `top_back_to_back_mode0` (184), `top_smoke_mode0_backpressure`
-  (172), `top_reset_replayed_responses` (152),
-  `top_dr2_read_transfer_phases_mode0` (134) and
-  `top_tail_claims_every_queue_chased` (120). These runs exceed it:
-
-  | Run | First cell over L | Advance cycles | Cycle |
-  |---|---|---|---|
-  | `top_back_to_back_mode1` | queue 20, cell 111 | 219 | 30,712 |
-  | `top_cover_block_path_mode1_flint` | queue 18, cell 16 (read from DRAM) | 209 | 16,526 |
-  | `top_cover_from_empty_mode0`, seeds `ember`, `cinder` | queues 359 and 295 | 253, 250 | 3,026, 3,255 |
-  | `top_cover_from_empty_mode1`, seeds `ember`, `cinder` | queues 17 and 152 | 209, 239 | 2,819, 2,865 |
-  | `top_credit_ahead_mode0` | queue 476, cell 5 | 215 | 4,493 |
-  | `top_dr17_write_stalls_full_tail_mode1` | queue 9, cell 12 | 214 | 4,593 |
-  | `top_dr2_read_transfer_phases_mode1` | queue 160, cell 6 | 216 | 11,781 |
-  | `top_mode_change_after_credit` | queue 27, cell 30 | 216 | 13,207 |
-  | `top_mode_write_refused_while_busy` | queue 373, cell 7 | 212 | 4,868 |
-  | `top_random_initial_state_mode0`, seeds `linden`, `myrtle`, `nettle` | queues 214, 321 and 224 | 264, 211, 225 | 3,752, 3,403, 3,513 |
-  | `top_random_initial_state_mode1`, seeds `linden`, `myrtle` | queues 140 and 63 | 213, 225 | 3,386, 3,414 |
-  | `top_registers_occupancy` | queue 124, cell 4 | 211 | 3,993 |
-  | `top_reset_mid_traffic_mode0` | queue 127, cell 7 | 212 | 14,535 |
-  | `top_reset_mid_traffic_mode2` (the mode 0 run after its reset) | queue 132, cell 7 | 210 | 15,617 |
-  | `top_reset_random_point_mode1` | queue 230, cell 9 | 215 | 11,564 |
-
-  Every one of these cells but the block-path one was moved from the
-  tail: it was committed before its decision and granted 6 advance cycles
-  after it, and lost the rest between the grant and its head append.
-  `top_reset_mid_traffic_mode0` and `top_mode_change_after_credit` passed
-  before held-back transfers were retried, and pass in a copy of the
-  design with the retry turned off. A retry limited to grant decisions and
-  same-queue events still fails both. The retry stays, because without it
-  a transfer that meets a grant decision at every lap waits without bound,
-  which makes head misses in mode 2. None of these runs has a
-  head miss or a tail overflow before it stops. Most start with a backlog
-  of cells in the tail: after a fill that stays below `HIGH_WATERMARK`,
-  most cells are still in the tail when the requests start, because
-  writeback takes only full blocks, and none while the tail is below
-  `LAZY_THRESHOLD`. ECQF then grants one block for every b request events
-  while the cells that keep arriving at 97.7% need the same tail read port,
-  and the transfers fall behind their grants until the backlog has passed.
-  The `top_cover_from_empty` runs start from an empty buffer at the line
-  rate and go over L without a starting backlog.
-  The transfer pick is a round robin over the queues that can transfer,
-  not ordered by grant, and the tail read port serves its jobs in the order
-  they were queued (see the next item). `top_mode_write_refused_while_busy`
-  passed at 170 before the rewrite of the replenisher and the move of the
-  tail queue state into RAM counters, which makes a transfer go three cycles
-  after its pick instead of two; which of the two pushed it over L was not
-  isolated. The head bound Q(b-1) + b + L therefore rests on the traffic of
-  these runs, not on a proof.
-- The tail read port serves its jobs in the order they were queued. A
-  schedule by deadline (reads owed to a grant first, then cells committed
-  after their grant, then writeback and grantless transfers) was tried
-  twice and is not in the design, so `doc/architecture.rst` derives no
-  bound from it. The first try reserved and linked a transferred cell's
-  head slot as its append left the ring and wrote its data later through a
-  fill path, as a landing is written, so that a late tail read held up no
-  later append. The runs of the table above still went over L, at 211 to
-  240 advance cycles, and `pbm_append_buffer` on its own was timed at
-  -289.0 ps (`make synth SYNTH_TOP=pbm_append_buffer`). The second try
-  added four job queues, served as owed transfers, late transfers, then
-  the older of the grantless and write heads. It brought
-  `top_dr17_write_stalls_full_tail_mode1` to 147 and the back-to-back runs
-  of modes 0 and 1 to 143 and 147, within L, but it failed
-  `top_dr1_tready_pause_mode0` with 3,749 cells in the head against the
-  bound of 3,748. In its traces the worst cells lost their time before
-  their tail read was queued, 164 to 204 cycles from grant to append: the
-  transfer pick is a round robin over the queues that can transfer and is
-  not ordered by grant, and a transfer cut short by the free append ring
-  entries leaves its other cells to a later transfer. Neither wait has a
-  bound. Both tries were measured with `make test` on copies of the design.
+- The latency cover L = 208 is exceeded in one run,
+  `top_dr17_write_stalls_full_tail_mode1`, marked as a known failure. The
+  simulation-only checker `pbm_cover_checker` counts, for every cell in
+  modes 0 and 1, the advance cycles from the request event that ended its
+  grant's decision period, or from its commit if that came after the grant,
+  to the cycle in which egress can see the cell. Its assertion
+  `latency_cover_a` is compiled into every top-level run and stops the run
+  at the first cell over L, whose steps the checker prints with the
+  simulation time of each (`make test`, the `latency cover:` lines). In the
+  DR-17 run, with writes stalled as long as the contract allows and the
+  tail full, queue 30 cell 10 was committed before its decision, granted 6
+  advance cycles after it, and visible 217 advance cycles after it, in
+  cycle 4,837. Where between its grant and its head append it lost the
+  time was not traced. The head bound
+  Q(b-1) + b + L therefore rests on the traffic of the runs, not on a
+  proof.
+- The tail read port serves its jobs in the order they were queued, and
+  the append ring sends cell entries in allocation order. Credit transfers
+  are admitted in decision order, so a cell present at its grant waits only
+  for older grants and for the tail reads already queued when it was
+  granted: at most 48 transfer cells (the ring entries that transfers can
+  hold) and the pops of four blocks of writeback, at one read per cycle.
+  That wait is measured by the latency cover runs, not derived, and
+  `doc/architecture.rst` budgets no row for it.
 - M12 (the list flag of a flushed queue in `pbm_tail_lists`) is waived. It
   survives `top_flush_with_reads_in_flight`, `top_flush_racing_transfers`,
   `top_flush_during_write_burst` and `top_tail_write_timeout_then_flush`.
@@ -513,7 +459,7 @@ times out, crashes or does not build fails `make test`.
   `top_flush_sweep_writeback_pick` (`dv/mutants/run.py M42 --against`). It
   only makes a flush wait while another queue's read is being issued, and
   no test bounds how long a flush may take. M11, M13, M18 and M27 were
-  judged by `top_registers_occupancy`, which now fails the latency cover,
+  judged by `top_registers_occupancy`, which then failed the latency cover,
   and moved to `top_writeback_under_credit`, `top_registers_reset_and_map`
   and `top_smoke_mode0_backpressure`, which kill them. M45 (the append
   ring's spare count above its reserve, with the reserve added instead of
@@ -525,7 +471,9 @@ times out, crashes or does not build fails `make test`.
   and `top_uc1_mode1_fill_drain` (`dv/mutants/run.py M45 --against`). It
   lets transfers take the entries kept for a claimed block, which only
   delays a claim, and overfills the ring only with a transfer of more
-  cells than the ring has free, which no test makes. With M12 waived, three
+  cells than the ring has free, which no test makes. M21 left when each
+  half of the head slot prefetch became two lanes, and M46 was drawn in its
+  place. With M12 waived, three
   rows are excused, one more than the two allowed.
 - `.ci/run` takes 43 min 56 s on 8 cores, over the 30 minutes required.
   The 252 top-level and unit runs hold about 15,400 seconds of simulation,
@@ -586,11 +534,11 @@ times out, crashes or does not build fails `make test`.
   its read can end (`READ_ID_LEAD`), from the documented 3 tournament cycles
   and 10 cycles from grant to read command. That path has not been
   measured. If it is shorter, a read command waits a few cycles for its ID.
-- `pbm_replenish.sv` (788 lines), `pbm_tail_writer.sv` (744) and
-  `pbm_write_tracker.sv` (634) are past the 600 lines at which a file should
-  be split, and `pbm_tail_queue_state.sv` is at 600. The RTL has 15,282
-  lines in all, past the 6,000 to 10,000 that the block was expected to
-  take.
+- `pbm_replenish.sv` (788 lines), `pbm_tail_writer.sv` (744),
+  `pbm_head_slots.sv` (657) and `pbm_write_tracker.sv` (634) are past the
+  600 lines at which a file should be split, and `pbm_tail_queue_state.sv`
+  is at 600. The RTL files in `rtl/` have 15,757 lines in all, past the
+  6,000 to 10,000 that the block was expected to take.
 - Some flops have no reset: the ASAP7 RAM wrapper's read-valid, bank-select
   and hold flops, which load in every cycle or after every read and matter
   only after a read, and the replenisher's copy of the mode settings, which
@@ -619,7 +567,9 @@ times out, crashes or does not build fails `make test`.
   the transfer retry in `pbm_tail_picks` and the ready slot group in
   `pbm_head_slots`, which were timed only on their own
   (`pbm_head_slots` +201.8 ps and `pbm_head_egress` +191.4 ps with the
-  earlier report, `pbm_tail_writer` not again). The ten worst
+  earlier report, `pbm_tail_writer` not again), and before the credit
+  FIFO in `pbm_tail_picks`, the block bypass in `pbm_append_buffer` and
+  the two-lane slot prefetch in `pbm_head_slots`, which were not timed. The ten worst
   paths run from the replenisher's copy of the mode settings through the
   winner select and the deficit read to the available and deficit flops
   (+73.2 and +74.5 ps) and on through `grant_valid_o` to the tail
