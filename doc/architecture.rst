@@ -440,9 +440,10 @@ copies that are written together.
      - 512 x 20
      - 1 commit, 1 pick or failed pick, 1 transfer and 1 decision update per
        cycle, all read by the ready logic
-   * - Write records, append ring entries, transfer and write jobs (flops)
+   * - Write records, append ring entries, pending reservations, credit
+       decisions, transfer and write jobs (flops)
      - tail_writer
-     - 32 x 40, 64 x 43, 32 x 29, 8 x 21
+     - 32 x 40, 64 x 44, 8 x 15, 16 x 9, 32 x 29, 8 x 21
      - queues in allocation order
    * - Page link RAM (next, poison, first bad block)
      - page_alloc
