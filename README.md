@@ -397,6 +397,13 @@ times out, crashes or does not build fails `make test`.
   5, while the next group assembled behind it. The run has no head miss, but
   this wait has no bound, and the 13-cycle `READ_ID_LEAD` and the 130-cycle
   token budget below do not count it.
+- `top_reset_replayed_responses` (the memory is not reset and replays its
+  responses in the first cycles after the reset) reads `LATE_RESPONSES` 16
+  where the memory model counted 17 late responses. It passed before the
+  credit FIFO, the block bypass and the two-lane slot prefetch, which change
+  which reads are outstanding at the reset. Whether the design missed a late
+  response or the model counted one outside the 129-cycle window was not
+  traced. The run has no loss, head miss or latency cover failure.
 - The mode-2 path from grant to TVALID is 143 cycles, 7 more than the
   request-to-cell delay, and the head target covers the difference. The
   10 cycles from a grant to its read command were not shortened.
