@@ -60,6 +60,10 @@ class ShimConfig:
     # False holds every read to its own target, sending early only where the bursts
     # already seen need it, so bursts bunched later can make the model late
     read_reserve: bool = True
+    # Share of reads whose last beat is aimed at the read deadline itself
+    read_at_limit: float = 0.0
+    # ARREADY pause pattern; each read's deadline counts from its ARVALID
+    ar_stall: str = "none"
 
 
 def queue_of(data):
@@ -255,7 +259,8 @@ class StallPattern:
     """Ready pause pattern inside the write-acceptance rule of the contract.
 
     One run of at most 16 paused cycles opens each period of at least 1,040
-    cycles, so no 1,024-cycle window holds more than one run.
+    cycles, so no 1,024-cycle window holds more than one run. The random kind
+    pauses about 0.4% of cycles and the frequent kind about 1%.
     """
 
     def __init__(self, kind, rng):
@@ -267,6 +272,9 @@ class StallPattern:
         while True:
             if self.kind == "max":
                 run, period = ACCEPTANCE_STALL_RUN, period_min
+            elif self.kind == "frequent":
+                run = self.rng.randint(ACCEPTANCE_STALL_RUN // 2, ACCEPTANCE_STALL_RUN)
+                period = self.rng.randint(period_min, period_min + 256)
             else:
                 run = self.rng.randint(1, ACCEPTANCE_STALL_RUN)
                 period = self.rng.randint(period_min, 3 * period_min)
@@ -366,6 +374,11 @@ class DramShim:
         if self.config.stall != "none":
             self.aw_sink.set_pause_generator(iter(StallPattern(self.config.stall, rng)))
             self.w_sink.set_pause_generator(iter(StallPattern(self.config.stall, rng)))
+        self.ar_waits = deque()
+        self.ar_paused = 0
+        if self.config.ar_stall != "none":
+            self.ar_sink.set_pause_generator(iter(StallPattern(self.config.ar_stall, rng)))
+            cocotb.start_soon(self._watch_ar(dut.m_axi_arvalid, dut.m_axi_arready))
 
         self.memory = Memory(size=2 ** 40)
         self.user = {}
@@ -449,9 +462,11 @@ class DramShim:
         return self.checker.violations
 
     # Read latency choice
-    def read_target(self, arrival, beats):
-        low = arrival + PUSH_AHEAD + beats - 1
+    def read_target(self, arrival, beats, handshake=None):
+        low = (arrival if handshake is None else handshake) + PUSH_AHEAD + beats - 1
         high = arrival + READ_LATENCY_MAX
+        if self.config.read_at_limit and self.rng.random() < self.config.read_at_limit:
+            return high
         setting = self.config.read_latency
         if setting == "max":
             return high
@@ -489,6 +504,29 @@ class DramShim:
     def error_resp(self):
         return RESP_SLVERR if self.rng.random() < 0.5 else RESP_DECERR
 
+    async def _watch_ar(self, valid, ready):
+        """Record how long each AR waited for ARREADY, in handshake order."""
+        from cocotb.triggers import RisingEdge
+        edge = RisingEdge(self.clock)
+        since = None
+        while True:
+            await edge
+            if not int(self.reset.value):
+                since = None
+                self.ar_waits.clear()
+                continue
+            if not int(valid.value):
+                since = None
+                continue
+            now = self.cycle()
+            if since is None:
+                since = now
+            if int(ready.value):
+                self.ar_waits.append(now - since)
+                since = None
+            else:
+                self.ar_paused += 1
+
     # Address channel intake
     def on_read(self, now, ar):
         burst_id = int(ar.arid)
@@ -506,9 +544,11 @@ class DramShim:
             self.read_events.append((now, queue_of(int.from_bytes(stored, "little")), address))
         if self.trace is not None:
             self.trace.write(f"{now} {beats}\n")
-        eager_finish = self.note_read_demand(now, beats)
-        burst = ReadBurst(burst_id, address, beats, now, self.read_target(now, beats),
-                          self.read_sequence)
+        # A read held by ARREADY keeps the deadline of its ARVALID
+        arrival = now - self.ar_waits.popleft() if self.ar_waits else now
+        eager_finish = self.note_read_demand(now, beats, arrival)
+        burst = ReadBurst(burst_id, address, beats, arrival,
+                          self.read_target(arrival, beats, handshake=now), self.read_sequence)
         burst.eager_finish = eager_finish
         self.read_sequence += 1
         poisoned_page = False
@@ -557,7 +597,7 @@ class DramShim:
             return
         self.reads.add(burst)
 
-    def note_read_demand(self, now, beats):
+    def note_read_demand(self, now, beats, arrival=None):
         """Track how late even a memory that sends at once would be.
 
         Deadlines follow arrival order, so sending every burst as soon as
@@ -575,7 +615,7 @@ class DramShim:
             self.reads.margin = self.eager_queueing + 2 * beats if self.eager_queueing else 0
         elif self.reserve:
             self.reads.margin = max(self.reads.margin, self.eager_queueing + 2 * beats)
-        excess = start + beats - 1 - (now + READ_LATENCY_MAX)
+        excess = start + beats - 1 - ((now if arrival is None else arrival) + READ_LATENCY_MAX)
         if excess > self.read_excess:
             self.read_excess = excess
             self.read_excess_cycle = now
@@ -961,6 +1001,8 @@ class DramShim:
         counts = ", ".join(f"{key} {value}" for key, value in self.counts.items() if value)
         text = (f"{counts}; longest read {self.read_latency_max} cycles from AR to the last beat, "
                 f"{self.reads_at_limit} reads at exactly {READ_LATENCY_MAX}")
+        if self.ar_paused:
+            text += f"; ARREADY low in {self.ar_paused} cycles with ARVALID high"
         if self.read_excess:
             text += (f"; read demand exceeded one beat per cycle by {self.read_excess} beats "
                      f"(ARs up to cycle {self.read_excess_cycle})")

@@ -503,7 +503,7 @@ def test_latest_reads_keep_the_margin():
     assert sorted(set(last.values())) == [READ_LATENCY_MAX - 20]
 
 
-@pytest.mark.parametrize("kind", ["max", "random"])
+@pytest.mark.parametrize("kind", ["max", "random", "frequent"])
 def test_stall_pattern_keeps_acceptance_rule(kind):
     pattern = iter(StallPattern(kind, random.Random("stall-hazel")))
     flags = [next(pattern) for _ in range(50000)]

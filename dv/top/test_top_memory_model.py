@@ -205,10 +205,11 @@ async def memory_model_write_faults(dut):
 
 
 class ReadTimes:
-    """AR handshakes and last R beats seen on the bus, counted in clock edges."""
+    """ARVALID rises, AR handshakes and last R beats seen on the bus, counted in clock edges."""
 
     def __init__(self, dut):
         self.dut = dut
+        self.raised = []
         self.arrivals = []
         self.open = {}
         self.finish = {}
@@ -218,11 +219,18 @@ class ReadTimes:
         dut = self.dut
         edge = RisingEdge(dut.clk)
         cycle = 0
+        since = None
         while True:
             await edge
             cycle += 1
+            if not int(dut.m_axi_arvalid.value):
+                since = None
+            elif since is None:
+                since = cycle
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
                 index = len(self.arrivals)
+                self.raised.append(since)
+                since = None
                 self.arrivals.append(cycle)
                 self.open.setdefault(int(dut.m_axi_arid.value), []).append(index)
             if (int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
@@ -299,3 +307,41 @@ async def memory_model_latest_bunched(dut):
     gaps = [1] * 12 + [rng.randint(10, 16) for _ in range(16)] + [40] + [1] * 6
     _, _, _, differ = await read_pattern(dut, "memory-latest-bunched-larch", gaps)
     dut._log.info(f"{len(differ)} reads ahead of the latest schedule, which a bunch allows")
+
+
+@cocotb.test()
+async def memory_model_arready_stalls(dut):
+    """Reads held by ARREADY still end within 128 cycles of their ARVALID at the max setting."""
+    seed = "memory-ar-stalls-rowan"
+    rng, mode, shim, master = await start(dut, ShimConfig(read_latency="max", ar_stall="max"),
+                                          seed)
+    blocks = await write_blocks(master, rng, mode, 80)
+    times = ReadTimes(dut)
+
+    async def read_one(index, address):
+        result = await master.read(address, mode.block_bytes, arid=index % 32)
+        assert result.data == blocks[address][0], f"data of block 0x{address:x}"
+
+    # Start a read every 16 cycles, which spans more than one stall period
+    tasks = []
+    for index, address in enumerate(blocks):
+        tasks.append(cocotb.start_soon(read_one(index, address)))
+        for _ in range(16):
+            await RisingEdge(dut.clk)
+    for task in tasks:
+        await task
+    times.task.cancel()
+
+    # Count every latency from ARVALID
+    count = len(times.arrivals)
+    assert count == len(blocks) == len(times.finish), "a read was not seen on the bus"
+    latencies = [times.finish[index] - times.raised[index] for index in range(count)]
+    held = [index for index in range(count) if times.arrivals[index] > times.raised[index]]
+    waits = [times.arrivals[index] - times.raised[index] for index in held]
+    dut._log.info(f"{seed}: {count} reads, {len(held)} held by ARREADY for {waits} cycles, last "
+                  f"beat {min(latencies)} to {max(latencies)} cycles after ARVALID; "
+                  f"{shim.summary()}")
+    assert held, "no read was held by ARREADY"
+    assert max(latencies) <= READ_LATENCY_MAX, f"last beats at {latencies}"
+    assert not shim.violations, shim.violations
+    assert not shim.reads.missed

@@ -5,8 +5,8 @@ import cocotb
 from pbm_env import COUNTER_ADDRESS, REG_LAZY_THRESHOLD, PbmEnv, TestFailure, seed_name
 from pbm_memory import ShimConfig
 from pbm_model import MODES
-from pbm_traffic import (Band, FillDrain, HotSpot, Pacer, Paced, PacedDrain, Pattern,
-                         Phases, Single, Uniform, pause_bursts)
+from pbm_traffic import (LINE_RATE, PACED_SHARE, Band, FillDrain, HotSpot, Pacer, Paced,
+                         PacedDrain, Pattern, Phases, Single, Uniform, pause_bursts)
 
 MODE = 2
 QUEUES = MODES[MODE].queues
@@ -63,14 +63,26 @@ class FillThenUniform(FillDrain):
 
 
 class OneQueueDrain(Pattern):
-    """Requests for one queue only at the paced line rate, uniform arrivals at rate_in."""
+    """Requests for one queue only at the paced line rate, uniform arrivals at rate_in.
+
+    Without rate_in the arrivals are paced at the line rate like the requests.
+    """
 
     name = "one queue drained"
 
-    def __init__(self, queues, rng, queue, rate_in):
-        super().__init__(queues, rng, rate_in=rate_in)
+    def __init__(self, queues, rng, queue, rate_in=None):
+        super().__init__(queues, rng, rate_in=LINE_RATE if rate_in is None else rate_in)
         self.queue = queue
         self.requests = Pacer(rng)
+        self.arrivals = Pacer(rng) if rate_in is None else None
+
+    def arrival(self, cycle):
+        if self.arrivals is None:
+            return super().arrival(cycle)
+        if not self.arrivals.due(cycle):
+            return None
+        self.arrivals.taken()
+        return self.pick_arrival()
 
     def departure(self, cycle, available):
         if available.count[self.queue] == 0 or not self.requests.due(cycle):
@@ -125,8 +137,12 @@ async def mode2_threshold_lowered_hot_spot(dut):
     await finish(env, since=" from 1,000 cycles after TREADY stayed high")
 
 
-async def one_queue_from_dram(dut, name, cells, rate_in):
-    """Fill one queue with the given cells, mostly written to DRAM, then drain it at the line rate."""
+async def one_queue_from_dram(dut, name, cells, rate_in=None):
+    """Fill one queue with the given cells, mostly written to DRAM, then drain it at the line rate.
+
+    Other queues' cells arrive during the drain in rate_in of the cycles at random, or paced at
+    the line rate without it.
+    """
     env = await start(dut, name, "birch", SLOWEST_MEMORY, lazy=0)
     queue = env.rng.randrange(QUEUES)
     fill = -(-cells * 1024 // 1000)
@@ -136,10 +152,11 @@ async def one_queue_from_dram(dut, name, cells, rate_in):
     await env.wait_cycles(fill)
     env.traffic = None
     await env.wait_cycles(300)
+    arrivals = f"{rate_in:.0%}" if rate_in is not None else f"{PACED_SHARE:.1%}, paced"
     env.log.info(f"[{env.seed}] cycle {env.cycle}: queue {queue} holds "
                  f"{env.available.count[queue]} requestable cells, write bursts "
                  f"{env.shim.counts['write_bursts']}; draining it alone with arrivals at "
-                 f"{rate_in:.0%}")
+                 f"{arrivals}")
 
     drain = OneQueueDrain(QUEUES, env.rng, queue, rate_in=rate_in)
     env.traffic = drain
@@ -173,6 +190,12 @@ async def mode2_one_queue_from_dram_long_fill(dut):
 async def mode2_one_queue_from_dram_busy(dut):
     """Mode 2: 2,930 cells of one queue in DRAM, drained while 70% of cycles bring other cells."""
     await one_queue_from_dram(dut, "mode2-one-queue-busy", 2_930, 0.7)
+
+
+@cocotb.test()
+async def mode2_one_queue_from_dram_line_rate(dut):
+    """Mode 2: 1,170 cells of one queue in DRAM, drained while other cells arrive at the line rate."""
+    await one_queue_from_dram(dut, "mode2-one-queue-line-rate", 1_170)
 
 
 @cocotb.test()

@@ -128,7 +128,7 @@ contract allows, write acceptance at its stall limit).
 | Head misses, use case 1, modes 0 and 1 | 0 | 0 in all 24 runs | `make test` (`top_uc1_*`) |
 | Tail overflows, use case 1, modes 0 and 1 | 0 | 0 in all 24 runs | `make test` (`top_uc1_*`) |
 | Request-to-cell delay, modes 0 and 1 | 3,804 and 4,068 cycles for every cell | every cell at 3,804 and at 4,068 | `make test` (`top_uc1_*`) |
-| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision (`latency_cover_a`, in every top-level run) | 85 to 149 in the 12 mode 0 runs and 106 to 147 in the 12 mode 1 runs; one run of another top-level test exceeds L (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
+| Latency cover, use case 1, modes 0 and 1 | every cell within L = 208 advance cycles of its decision (`latency_cover_a`, in every top-level run) | 85 to 149 in the 12 mode 0 runs and 106 to 147 in the 12 mode 1 runs; two runs of other top-level tests exceed L (see Known issues) | `make test` (`top_uc1_*`, the `latency cover:` lines) |
 | `HEAD_HIGH_WATER`, modes 0 and 1 | at most 3,800 and 4,064 | 3,763 and 4,040 | `make test` (`top_uc1_*`) |
 | `TAIL_HIGH_WATER`, modes 0 and 1 | at most 4,096 (derived below: 3,622 and 3,894, which every top-level run checks) | 3,599 and 3,855 | `make test` (`top_uc1_*`) |
 | Claimed and re-read cells, use case 1, modes 0 and 1 | claims sent from the copy buffer, no second tail read | at most 0.46% of cells claimed (the fill-then-drain runs), none in the uniform and hot-spot runs, and 0 tail re-reads in every run; 1.99% claimed and 0 re-read in `top_tail_claims_every_queue_chased` | `make test` (`top_uc1_*`, `top_tail_claims_every_queue_chased`, the `claimed` lines) |
@@ -217,8 +217,8 @@ is instant. The block changes three things.
    `doc/architecture.rst`). At most one request passes per advance cycle, so
    at most L cells that ECQF counts as gone are still in the head. In the
    use case 1 runs every cell is visible within 149 advance cycles of its
-   decision, and one run with writes stalled and the tail full exceeds L
-   (see Known issues).
+   decision. One run with writes stalled and the tail full and one run with
+   the output paused under line-rate traffic exceed L (see Known issues).
 3. **Read-out.** One more slot is kept for the cell that egress is reading.
 
 The delay line therefore holds D = (Q+1)(b-1) + 1 + L entries, a cell leaves
@@ -389,6 +389,18 @@ times out, crashes or does not build fails `make test`.
   because their queues need grantless transfers as urgently. Ordering
   credit transfers by the queue's C(q) - A(q) instead of by decision was
   not tried.
+- In mode 2, `top_mode2_one_queue_from_dram_line_rate` (seeds `birch` and
+  `sorrel`) has head misses with the memory at the contract's limits. With
+  `LAZY_THRESHOLD` at 0, 1,170 cells of one queue arrive at the line rate and
+  most of them are written to DRAM. That queue is then drained at the line
+  rate while cells for uniformly random queues arrive, also paced at the
+  line rate. `HEAD_MISSES` reaches 2 for queue 1 (`birch`) and 3 for queue 63
+  (`sorrel`). The first late cell of `sorrel` was requested 611 cycles into
+  the drain, due in cycle 2,278 and seen in 2,279, and 383 of its cells leave
+  one or two cycles after the fixed delay of 136. The seed `alder` passes,
+  and so do the drains of `top_mode2_one_queue_from_dram` and `_busy`, where
+  the other cells arrive in half and 70% of the cycles. Where the late cells
+  lose their cycle was not traced.
 - A head slot group is offered only once its b - 1 links are written, and
   a link whose bank a list append takes waits for a free cycle. The slots of
   a group are in after b/2 cycles, but in `top_mode2_one_queue_from_dram_busy`
@@ -410,8 +422,9 @@ times out, crashes or does not build fails `make test`.
 - The use case 1 runs in mode 2 stay below the lazy-writeback threshold and
   make no DRAM access. The DRAM path in mode 2 is covered by the use case 2,
   DR-12, DR-15 and DR-16 runs.
-- The latency cover L = 208 is exceeded in one run,
-  `top_dr17_write_stalls_full_tail_mode1`, marked as a known failure. The
+- The latency cover L = 208 is exceeded in two runs,
+  `top_dr17_write_stalls_full_tail_mode1` and
+  `top_cover_output_pause_mode1_tamarack`, both marked as known failures. The
   simulation-only checker `pbm_cover_checker` counts, for every cell in
   modes 0 and 1, the advance cycles from the request event that ended its
   grant's decision period, or from its commit if that came after the grant,
@@ -423,9 +436,15 @@ times out, crashes or does not build fails `make test`.
   tail full, queue 30 cell 10 was committed before its decision, granted 6
   advance cycles after it, and visible 217 advance cycles after it, in
   cycle 4,837. Where between its grant and its head append it lost the
-  time was not traced. The head bound
-  Q(b-1) + b + L therefore rests on the traffic of the runs, not on a
-  proof.
+  time was not traced. The output pause run, in mode 1 with random memory
+  and `LAZY_THRESHOLD` at 0, keeps cells and requests at the line rate while
+  TREADY is high in 60% of cycles, then every other cycle, then one cycle in
+  three, then low for 500 cycles. Of its ten seeds, `tamarack` fails and the
+  others stay at 148 or 149 advance cycles. There queue 200 cell 23 came
+  through the transfer path, committed 602 advance cycles before its
+  decision, granted 6 after it and visible 209 after it, in cycle 10,615, 815
+  cycles after TREADY stayed high. The head bound Q(b-1) + b + L therefore
+  rests on the traffic of the runs, not on a proof.
 - The tail read port serves its jobs in the order they were queued, and
   the append ring sends cell entries in allocation order. Credit transfers
   are admitted in decision order, so a cell present at its grant waits only
