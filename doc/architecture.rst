@@ -21,7 +21,8 @@ The top level ``pbm_top`` connects eight units. Each unit is one file in
 Every RAM is a ``pbm_ram_1r1w`` instance (one write port and one read port,
 one cycle read latency, the old data for a read of the address written in
 that cycle, and read data held between reads), and every small queue is a
-``pbm_fifo``. The ASAP7 build replaces ``pbm_ram_1r1w`` with a version
+``pbm_fifo``. The one long queue, of credit decisions, is a ``pbm_ram_fifo``
+on a ``pbm_ram_1r1w``. The ASAP7 build replaces ``pbm_ram_1r1w`` with a version
 tiled from ``fakeregfile_128x64`` macros.
 
 .. code-block:: text
@@ -440,10 +441,14 @@ copies that are written together.
      - 512 x 20
      - 1 commit, 1 pick or failed pick, 1 transfer and 1 decision update per
        cycle, all read by the ready logic
-   * - Write records, append ring entries, pending reservations, credit
-       decisions, transfer and write jobs (flops)
+   * - Credit decisions
      - tail_writer
-     - 32 x 40, 64 x 44, 8 x 15, 16 x 9, 32 x 29, 8 x 21
+     - 512 x 9
+     - 1 write (decision), 1 read (oldest entry)
+   * - Write records, append ring entries, pending reservations, transfer
+       and write jobs (flops)
+     - tail_writer
+     - 32 x 40, 64 x 44, 8 x 15, 32 x 29, 8 x 21
      - queues in allocation order
    * - Page link RAM (next, poison, first bad block)
      - page_alloc
@@ -627,19 +632,22 @@ again in the next cycle in place of the find-first pick, which waits a
 cycle. Its queue so tries every three cycles until it goes or its size is
 zero, instead of waiting for the find-first to come round.
 
-Credit transfers go in decision order. Every credit decision places its
-queue in a 16-entry FIFO, and the oldest entry is read in place of the
-find-first pick whenever no retry is due and no read of that entry is in the
-pipeline. The entry stays at the head until one of its transfers moves every
-cell it was sized for, or its size is zero. A transfer that the free ring
-entries cut short is read again in the cycle after it goes. The find-first
-waits while the FIFO holds a decision, so that cells committed after their
-grant and grantless transfers take neither the ring entries nor the read jobs
-that owed cells need. A cell present at its grant therefore waits only for
-the transfers of older grants and for the reads and ring entries already
-taken when it was granted. A decision that finds the FIFO
-full leaves its queue to the find-first, because grants cannot wait. This
-takes 16 waiting decisions, 64 cycles of grants in low-latency mode.
+Credit transfers go in decision order. A credit decision lists its queue in
+a FIFO of 512 entries in RAM unless the queue is already listed, in which
+case the listed entry moves the added credit too. A queue is listed at most
+once, so the FIFO never fills and no decision is left out. The oldest entry
+is read in place of the find-first pick whenever no retry is due and no read
+of that entry is in the pipeline. The entry stays at the head until one of
+its transfers moves every cell it was sized for, or its size is zero, and
+also while a decision for its queue came after its counters were read. A
+transfer that the free ring entries cut short is read again in the cycle
+after it goes. In the lookahead modes the find-first waits while the FIFO
+holds a decision, so that cells committed after their grant and grantless
+transfers take neither the ring entries nor the read jobs that owed cells
+need. A cell present at its grant therefore waits only for the transfers of
+older grants and for the reads and ring entries already taken when it was
+granted. In low-latency mode the find-first waits only while the oldest
+decision lacks ring entries.
 
 .. list-table::
    :header-rows: 1

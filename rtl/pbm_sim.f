@@ -4,6 +4,7 @@ rtl/pbm_page_pkg.sv
 rtl/pbm_ram_1r1w.sv
 rtl/pbm_mux.sv
 rtl/pbm_fifo.sv
+rtl/pbm_ram_fifo.sv
 rtl/pbm_append_buffer.sv
 rtl/pbm_cover_checker.sv
 rtl/pbm_find_first.sv

@@ -9,7 +9,6 @@ module pbm_tail_picks
     parameter int unsigned RING_ENTRIES = 64,
     parameter int unsigned BACKOFF_CYCLES = 16,
     parameter int unsigned WRITE_AHEAD = 4,
-    parameter int unsigned URGENT_ENTRIES = 16,
     localparam int unsigned RING_BITS = $clog2(RING_ENTRIES),
     localparam type credit_t = logic [CREDIT_BITS-1:0],
     localparam type ring_count_t = logic [RING_BITS:0]
@@ -65,8 +64,6 @@ module pbm_tail_picks
     output ring_count_t transfer_count_o,
     output logic        transfer_credit_o,
     output logic        grantless_next_o,
-
-    output logic release_wait_o,
 
     output logic match_o,
     output logic idle_o
@@ -129,10 +126,14 @@ module pbm_tail_picks
   logic urgent_hold;
   logic urgent_resolve;
   logic urgent_pop;
+  logic urgent_push;
+  logic urgent_renewed;
+  logic urgent_again_q;
+  logic [MAX_QUEUES-1:0] listed_q;
   logic size_urgent_q;
   logic transfer2_urgent_q;
   logic retry_urgent_q;
-  logic [$clog2(URGENT_ENTRIES+1)-1:0] urgent_count;
+  logic [$clog2(MAX_QUEUES+1)-1:0] urgent_count;
 
   // Same-queue events of the last two cycles
   logic last_pick_valid_q;
@@ -243,22 +244,25 @@ module pbm_tail_picks
   // A cell present at its grant must reach the head within the latency
   // cover, while one committed later has until its own request leaves. The
   // find-first serves ready queues in turn, so every credit decision also
-  // queues its queue here, and the oldest goes ahead of the find-first until
-  // it has moved every cell its credit covers. In the lookahead modes the
-  // find-first waits while any decision does, so that cells committed after
-  // their grant take neither the append ring entries nor the read jobs that
-  // the owed cells need. In low-latency mode grantless transfers are as
-  // urgent, so the find-first waits only while the oldest decision lacks
-  // ring entries. A decision that finds the FIFO full is left to the
-  // find-first, because grants cannot wait.
-  pbm_fifo #(
+  // lists its queue here, and the oldest goes ahead of the find-first until
+  // it has moved every cell its credit covers. A queue is listed once, and a
+  // later decision for it adds credit that its entry moves, so the list
+  // never holds more than one entry per queue and no decision is left out.
+  // In the lookahead modes the find-first waits while any decision does, so
+  // that cells committed after their grant take neither the append ring
+  // entries nor the read jobs that the owed cells need. In low-latency mode
+  // grantless transfers are as urgent, so the find-first waits only while
+  // the oldest decision lacks ring entries.
+  assign urgent_push = credit_valid_i && !listed_q[decide_queue_i] && !clear_i;
+
+  pbm_ram_fifo #(
       .T    (queue_t),
-      .DEPTH(URGENT_ENTRIES)
+      .DEPTH(MAX_QUEUES)
   ) u_urgent (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
-      .push_valid_i(credit_valid_i && urgent_room),
+      .push_valid_i(urgent_push),
       .push_ready_o(urgent_room),
       .push_data_i (decide_queue_i),
       .pop_valid_o (urgent_valid),
@@ -271,12 +275,15 @@ module pbm_tail_picks
   assign urgent_hold = urgent_valid && (!grantless_i || urgent_short_q);
 
   // Settle the oldest credit transfer
-  // It stays at the head when the ring cut it short, and leaves once a
-  // transfer moved all it was sized for, or its size is zero.
+  // It stays at the head when the ring cut it short, or when a decision for
+  // its queue came after its counters were read, and leaves once a transfer
+  // moved all it was sized for, or its size is zero.
+  assign urgent_renewed = credit_valid_i && urgent_valid && urgent_queue == decide_queue_i;
   assign urgent_resolve = transfer2_valid_q && transfer2_urgent_q && !transfer_retry;
   assign urgent_short = transfer2_valid_q && transfer2_urgent_q
       && ring_available_i < transfer2_cells_q && !transfer_flushing;
-  assign urgent_pop = urgent_resolve && !(transfer_go && urgent_short) && !clear_i;
+  assign urgent_pop = urgent_resolve && !(transfer_go && urgent_short) && !urgent_again_q
+      && !urgent_renewed && !clear_i;
 
   // Size the transfer from the counters read one cycle earlier
   // Credit moves as many cells as it covers. A low-latency queue with
@@ -341,6 +348,8 @@ module pbm_tail_picks
       transfer2_urgent_q    <= 1'b0;
       urgent_busy_q         <= 1'b0;
       urgent_short_q        <= 1'b0;
+      urgent_again_q        <= 1'b0;
+      listed_q              <= '0;
       transfer2_valid_q     <= 1'b0;
       transfer2_queue_q     <= '0;
       transfer2_cells_q     <= '0;
@@ -387,7 +396,20 @@ module pbm_tail_picks
       if (clear_i) begin
         urgent_busy_q  <= 1'b0;
         urgent_short_q <= 1'b0;
+        urgent_again_q <= 1'b0;
+        listed_q       <= '0;
       end else begin
+        if (urgent_renewed) begin
+          urgent_again_q <= 1'b1;
+        end else if (urgent_pick) begin
+          urgent_again_q <= 1'b0;
+        end
+        if (urgent_push) begin
+          listed_q[decide_queue_i] <= 1'b1;
+        end
+        if (urgent_pop) begin
+          listed_q[urgent_queue] <= 1'b0;
+        end
         if (urgent_pick) begin
           urgent_busy_q <= 1'b1;
         end else if (urgent_resolve) begin
@@ -432,7 +454,6 @@ module pbm_tail_picks
   assign transfer_count_o = transfer_count;
   assign transfer_credit_o = transfer2_credit_q;
   assign grantless_next_o = grantless_next;
-  assign release_wait_o = transfer_waiting && !above_high_i;
 
   assign match_o = (pick1_valid_q && pick1_queue_q == flush_i.queue)
       || (retry_valid_q && retry_queue_q == flush_i.queue)
@@ -453,6 +474,8 @@ module pbm_tail_picks
   `PBM_ASSERT_NEVER(urgent_stray_a, transfer2_valid_q && transfer2_urgent_q && !urgent_busy_q)
   `PBM_COVER(grantless_c, transfer_go && !transfer2_credit_q)
   `PBM_COVER(urgent_short_c, urgent_short && transfer_go)
-  `PBM_COVER(urgent_full_c, credit_valid_i && !urgent_room)
+  `PBM_ASSERT_NEVER(urgent_overflow_a, urgent_push && !urgent_room)
+  `PBM_ASSERT(urgent_listed_a, urgent_valid |-> listed_q[urgent_queue])
+  `PBM_COVER(urgent_renewed_c, urgent_renewed && urgent_busy_q)
 
 endmodule

@@ -118,7 +118,6 @@ module pbm_tail_writer
   logic transfer_credit;
   logic grantless_next;
   ring_count_t ring_available;
-  logic release_wait;
   logic pick_match;
   logic pick_idle;
 
@@ -231,11 +230,10 @@ module pbm_tail_writer
   logic unused_cfg;
 
   // Configuration
-  // The remaining fields serve other units, a commit's slot is found again
-  // by its pop, and no tail copy is kept for the picks' release wait to hold.
+  // The remaining fields serve other units, and a commit's slot is found
+  // again by its pop.
   assign unused_cfg = ^{
           commit_i.slot,
-          release_wait,
           cfg_i.mode,
           cfg_i.mode_cfg.num_queues,
           cfg_i.mode_cfg.page_blocks,
@@ -391,7 +389,6 @@ module pbm_tail_writer
       .transfer_count_o         (transfer_count),
       .transfer_credit_o        (transfer_credit),
       .grantless_next_o         (grantless_next),
-      .release_wait_o           (release_wait),
       .match_o                  (pick_match),
       .idle_o                   (pick_idle)
   );

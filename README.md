@@ -375,20 +375,20 @@ times out, crashes or does not build fails `make test`.
   within the memory contract and the line rate: 2,500 cells round robin
   over the 64 queues, then uniform arrivals while one queue at a time is
   drained, with random memory. The run makes no DRAM access, and
-  `HEAD_MISSES` reaches 16. The first late cell is of queue 57, due in cycle
-  6,483 and seen in 6,485, and the latest is 31 cycles late. When the drain
-  moves to a new queue, its grants come every 4 cycles, but the credit
-  decisions of the other queues, which receive grants ahead of their
-  requests, fill the 16-entry credit FIFO, and the new queue's credits wait
-  behind them and behind the grantless transfers that share the tail read
-  port. Holding the find-first while any credit decision waits, as the
-  lookahead modes do, removed every miss of this run in a build without the
-  two-lane slot prefetch, but in that build
-  `top_mode2_threshold_lowered_hot_spot` and `top_mode2_band_lazy_zero`
-  (seeds `sorrel` and `maple`) had 2, 6 and 7 head misses, most likely
-  because their queues need grantless transfers as urgently. Ordering
-  credit transfers by the queue's C(q) - A(q) instead of by decision was
-  not tried.
+  `HEAD_MISSES` reaches 11. Each time the drain moves to a new queue, one
+  to three of its first cells are late: the first is of queue 58, due in
+  cycle 6,566 and seen in 6,579, and the latest is 38 cycles late (queue
+  63). The new queue's grants come every 4 cycles, but its credit decision
+  is listed behind the decisions of other queues, which receive grants
+  ahead of their requests, and its cells also wait behind the grantless
+  transfers that share the tail read port and the append ring. Holding the
+  find-first while any credit decision is listed, as the lookahead modes
+  do, removes every miss of this run, but then
+  `top_mode2_threshold_lowered_hot_spot` (`birch`) and
+  `top_mode2_band_lazy_zero` (`sorrel` and `maple`) have head misses,
+  most likely because their queues need grantless transfers as urgently.
+  Ordering credit transfers by the queue's C(q) - A(q) instead of by
+  decision was not tried.
 - In mode 2, `top_mode2_one_queue_from_dram_line_rate` (seeds `birch` and
   `sorrel`) has head misses with the memory at the contract's limits. With
   `LAZY_THRESHOLD` at 0, 1,170 cells of one queue arrive at the line rate and
@@ -443,8 +443,20 @@ times out, crashes or does not build fails `make test`.
   others stay at 148 or 149 advance cycles. There queue 200 cell 23 came
   through the transfer path, committed 602 advance cycles before its
   decision, granted 6 after it and visible 209 after it, in cycle 10,615, 815
-  cycles after TREADY stayed high. The head bound Q(b-1) + b + L therefore
-  rests on the traffic of the runs, not on a proof.
+  cycles after TREADY stayed high. Holding writeback picks at every tail
+  occupancy while a credit transfer is owed brought both runs within L (145
+  in the DR-17 run) but let the tail overflow in `top_uc1_mode0_uniform`,
+  with all three seeds near cycle 106,000. The owed count includes reads in
+  flight, so the port idles between short transfers while writeback waits.
+  That hold is not in the design. With `latency_cover_a` turned off in a
+  copy of the checker, the DR-17 run goes on to 2 head misses: queue 102
+  due in cycle 14,799 and seen in 14,902, and queue 12 due in 15,109 and
+  seen in 15,652. Which cells these were and where they waited was not
+  traced. In the lookahead modes the transfer find-first, which moves cells
+  committed after their grant, waits while any credit decision is listed,
+  and nothing bounds that wait. How often the list was empty in this run was
+  not measured. The head bound Q(b-1) + b + L therefore rests on the
+  traffic of the runs, not on a proof.
 - The tail read port serves its jobs in the order they were queued, and
   the append ring sends cell entries in allocation order. Credit transfers
   are admitted in decision order, so a cell present at its grant waits only
@@ -560,10 +572,10 @@ times out, crashes or does not build fails `make test`.
   its read can end (`READ_ID_LEAD`), from the documented 3 tournament cycles
   and 10 cycles from grant to read command. That path has not been
   measured. If it is shorter, a read command waits a few cycles for its ID.
-- `pbm_replenish.sv` (788 lines), `pbm_tail_writer.sv` (744),
+- `pbm_replenish.sv` (788 lines), `pbm_tail_writer.sv` (741),
   `pbm_head_slots.sv` (657) and `pbm_write_tracker.sv` (634) are past the
   600 lines at which a file should be split, and `pbm_tail_queue_state.sv`
-  is at 600. The RTL files in `rtl/` have 15,757 lines in all, past the
+  is at 600. The RTL files in `rtl/` have 15,899 lines in all, past the
   6,000 to 10,000 that the block was expected to take.
 - Some flops have no reset: the ASAP7 RAM wrapper's read-valid, bank-select
   and hold flops, which load in every cycle or after every read and matter
