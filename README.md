@@ -443,12 +443,13 @@ times out, crashes or does not build fails `make test`.
   others stay at 148 or 149 advance cycles. There queue 200 cell 23 came
   through the transfer path, committed 602 advance cycles before its
   decision, granted 6 after it and visible 209 after it, in cycle 10,615, 815
-  cycles after TREADY stayed high. Holding writeback picks at every tail
-  occupancy while a credit transfer is owed brought both runs within L (145
-  in the DR-17 run) but let the tail overflow in `top_uc1_mode0_uniform`,
-  with all three seeds near cycle 106,000. The owed count includes reads in
-  flight, so the port idles between short transfers while writeback waits.
-  That hold is not in the design. With `latency_cover_a` turned off in a
+  cycles after TREADY stayed high. Holding writeback picks while cell reads
+  of a credit transfer are outstanding, at every tail occupancy, brought the
+  DR-17 run and `tamarack` within L but let the
+  tail overflow in `top_uc1_mode0_uniform`, with all three seeds near cycle
+  106,000. The owed count includes reads in flight, so the port idles
+  between short transfers while writeback waits. That hold is not in the
+  design. With `latency_cover_a` turned off in a
   copy of the checker, the DR-17 run goes on to 2 head misses: queue 102
   due in cycle 14,799 and seen in 14,902, and queue 12 due in 15,109 and
   seen in 15,652. Which cells these were and where they waited was not
