@@ -29,7 +29,7 @@ ELAB_STEPS := elab-sim elab-asap7
 .PHONY: help lint $(LINT_STEPS) elab $(ELAB_STEPS) test mutants model format format-check
 
 help:
-	@echo "targets: lint elab test mutants model synth synth-report format format-check"
+	@echo "targets: lint elab test mutants model synth synth-report pnr pnr-UNIT format format-check"
 
 # Run every lint step and report each one
 lint:
@@ -172,3 +172,63 @@ synth-report:
 	  openroad -no_init -no_splash -exit syn/report.tcl > $(SYNTH_WORK)/sta.log 2>&1 \
 	  || { grep -v "^\[\?WARNING\|^Warning" $(SYNTH_WORK)/sta.log | tail -20; exit 1; }
 	syn/check_report.sh $(SYNTH_WORK)/report.txt $(SYNTH_TOP)
+
+# Lay out every unit and check each layout
+# Units of over 40,000 cells are laid out at the reduced size below, the
+# others whole. PNR_JOBS layouts run at once, each on PNR_CORES threads.
+PNR_UNITS := pbm_regs pbm_lookahead pbm_mem_port pbm_ingress pbm_page_alloc \
+  pbm_head_egress pbm_replenish pbm_tail_writer
+PNR_REDUCED := pbm_ingress pbm_page_alloc pbm_head_egress pbm_replenish pbm_tail_writer
+PNR_REDUCED_DEFINES := -DPBM_MAX_QUEUES=64 -DPBM_CELL_SLOTS=512 -DPBM_NUM_PAGES=1024 \
+  -DPBM_CELL_BITS=128
+PNR_JOBS ?= 3
+PNR_CORES ?= 8
+PNR_TIMEOUT ?= 14400
+PNR_WORK = $(CURDIR)/$(BUILD)/pnr/$*
+PNR_RESULTS = $(PNR_WORK)/results/asap7/pbm/base
+PNR_DEFINES = $(if $(filter $*,$(PNR_REDUCED)),$(PNR_REDUCED_DEFINES))
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
+  DESIGN_NAME=$* SYNTH_KEEP_MODULES= VERILOG_DEFINES="$(PNR_DEFINES)"
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+pnr:
+	@rm -f $(addsuffix /verdict,$(addprefix $(BUILD)/pnr/,$(PNR_UNITS)))
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  verdict=$$(cat $(BUILD)/pnr/$$unit/verdict 2>/dev/null || echo "no verdict"); \
+	  echo "pnr: $$unit $$verdict"; \
+	  [ "$$verdict" = passed ] || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi; \
+	echo "pnr passed"
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(MACRO_LIB)
+	$(call need,yosys)
+	$(call need,openroad)
+	$(call need,timeout)
+	@mkdir -p $(PNR_WORK)
+	rm -rf $(addprefix $(PNR_WORK)/,logs objects reports results report.txt check.log verdict)
+	@echo "pnr: laying out $* $(if $(PNR_DEFINES),at $(PNR_DEFINES),at full size), log in $(PNR_WORK)/flow.log"
+	@status=0; timeout $(PNR_TIMEOUT) $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	  tail -20 $(PNR_WORK)/flow.log; \
+	  if [ $$status -eq 124 ]; then verdict="did not finish within $(PNR_TIMEOUT) s"; \
+	  else verdict="flow failed with exit status $$status"; fi; \
+	  echo "$$verdict" > $(PNR_WORK)/verdict; echo "pnr: $* $$verdict"; exit 1; \
+	fi
+	@echo "pnr: checking $*, report in $(PNR_WORK)/report.txt"
+	@status=0; \
+	PNR_WC_LIBS="$$($(PNR_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  PNR_BC_LIBS="$$($(PNR_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  PNR_RESULTS=$(PNR_RESULTS) PNR_REPORTS=$(PNR_WORK)/reports/asap7/pbm/base \
+	  PNR_REPORT=$(PNR_WORK)/report.txt PNR_TOP=$* \
+	  PNR_SIZE="$(if $(PNR_DEFINES),reduced to $(PNR_DEFINES),full)" \
+	  openroad -no_init -no_splash -exit syn/pnr_report.tcl > $(PNR_WORK)/check.log 2>&1 || status=$$?; \
+	grep '^pnr: ' $(PNR_WORK)/check.log || true; \
+	if [ $$status -ne 0 ]; then \
+	  grep -q '^pnr: ' $(PNR_WORK)/check.log || tail -20 $(PNR_WORK)/check.log; \
+	  echo "layout check failed" > $(PNR_WORK)/verdict; exit 1; \
+	fi; \
+	echo passed > $(PNR_WORK)/verdict; echo "pnr: $* passed"

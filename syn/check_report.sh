@@ -49,6 +49,7 @@ fi
 
 # Check the buffering
 grep -qE '^buffers inserted: [0-9]+$' "$report" || fail "buffer count is missing or unparsed"
+grep -qE '^hold buffers inserted: [0-9]+$' "$report" || fail "hold buffer count is missing or unparsed"
 
 # Check the slack of every check at every corner
 # Recovery and removal have no path only in a netlist without reset flops.

@@ -55,3 +55,6 @@ export ADDER_MAP_FILE :=
 
 # Keep Yosys temporary files on a short path, where abc does not hang.
 export TMPDIR = /tmp
+
+# Floorplan
+export CORE_UTILIZATION ?= 40

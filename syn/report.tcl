@@ -265,15 +265,27 @@ set_max_fanout $max_fanout [current_design]
 repair_design
 set inserted [expr {[llength [$block getInsts]] - $before}]
 
+# Pad the hold paths
+# A flop that drives a register-file macro pin with no cell between misses
+# the macro's 50 ps hold time at the fast corner, so delay cells are added
+# there as the layout flow adds them after the clock tree.
+set unrepaired_hold [lindex [worst_check hold BC] 0]
+set before_hold [llength [$block getInsts]]
+repair_timing -hold
+set hold_inserted [expr {[llength [$block getInsts]] - $before_hold}]
+
 puts $report ""
 puts $report "## Buffering"
 puts $report ""
 puts $report "The ports are buffered and repair_design builds buffer trees for\
   the nets over $max_fanout loads or over the Liberty slew and capacitance\
-  limits, as the layout flow does after global placement. The area table\
-  above is from before buffering."
+  limits, as the layout flow does after global placement. repair_timing then\
+  pads the paths that miss hold at either corner, as the layout flow does\
+  after clock tree synthesis. The area table above is from before buffering."
 puts $report ""
 puts $report "buffers inserted: $inserted"
+puts $report "hold buffers inserted: $hold_inserted"
+puts $report [format "worst hold slack before hold repair: %.1f ps" $unrepaired_hold]
 puts $report [format "worst setup slack before buffering: %.1f ps" $unbuffered_slack]
 if {$unbuffered_recovery ne ""} {
   puts $report [format "worst recovery slack before buffering: %.1f ps (one\
