@@ -29,7 +29,7 @@ ELAB_STEPS := elab-sim elab-asap7
 .PHONY: help lint $(LINT_STEPS) elab $(ELAB_STEPS) test mutants model format format-check
 
 help:
-	@echo "targets: lint elab test mutants model synth synth-report pnr pnr-UNIT format format-check"
+	@echo "targets: lint elab test mutants model synth synth-report pnr pnr-UNIT pnr-report-UNIT format format-check"
 
 # Run every lint step and report each one
 lint:
@@ -191,7 +191,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile 
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
   DESIGN_NAME=$* SYNTH_KEEP_MODULES= VERILOG_DEFINES="$(PNR_DEFINES)"
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-report-,$(PNR_UNITS))
 pnr:
 	@rm -f $(addsuffix /verdict,$(addprefix $(BUILD)/pnr/,$(PNR_UNITS)))
 	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
@@ -218,6 +218,11 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(MACRO_LIB)
 	  else verdict="flow failed with exit status $$status"; fi; \
 	  echo "$$verdict" > $(PNR_WORK)/verdict; echo "pnr: $* $$verdict"; exit 1; \
 	fi
+	@$(MAKE) --no-print-directory pnr-report-$*
+
+# Check the last layout of one unit
+$(addprefix pnr-report-,$(PNR_UNITS)): pnr-report-%:
+	$(call need,openroad)
 	@echo "pnr: checking $*, report in $(PNR_WORK)/report.txt"
 	@status=0; \
 	PNR_WC_LIBS="$$($(PNR_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \

@@ -109,7 +109,7 @@ proc check_paths {check corner count args} {
 puts $report ""
 puts $report "## Timing"
 puts $report ""
-set worst_paths {}
+set checked {}
 foreach check {setup hold recovery removal} {
   foreach corner $corners {
     set paths [check_paths $check $corner 1]
@@ -127,18 +127,21 @@ foreach check {setup hold recovery removal} {
     if {$slack < 0} {
       lappend failures [format "%s slack at %s is %.1f ps" $check $corner $slack]
     }
-    lappend worst_paths [lindex $paths 0]
+    lappend checked [list $check $corner]
   }
 }
 
 # Report the worst path of each check
+# Each search frees the paths of the last, so every path is found again
+# just before it is written.
 puts $report ""
 puts $report "## Path details"
 puts $report ""
 close $report
-foreach path $worst_paths {
+foreach item $checked {
+  set path [check_paths {*}$item 1]
   sta::redirect_file_append_begin $::env(PNR_REPORT)
-  sta::report_path_ends [list $path]
+  sta::report_path_ends $path
   sta::redirect_file_end
 }
 
