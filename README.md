@@ -78,9 +78,9 @@ and cocotb 2.1 (`pip install cocotb==2.1.0 cocotbext-axi cocotbext-apb`).
 `make test` and `make mutants` share compiled objects through ccache
 (`apt-get install ccache`) where it is installed, and `make mutants` runs
 each mutant in a private mount namespace (`unshare`, as root) where it can.
-`make model` needs rumur (`apt-get install rumur`), and `make synth` needs
-the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
-`/opt/orfs/flow`). Run every target from the repository root.
+`make model` needs rumur (`apt-get install rumur`), and `make synth` and
+`make pnr` need the OpenROAD flow with the ASAP7 platform at `FLOW_HOME`
+(default `/opt/orfs/flow`). Run every target from the repository root.
 
 | Target | What it does |
 |---|---|
@@ -91,6 +91,7 @@ the OpenROAD flow with the ASAP7 platform at `FLOW_HOME` (default
 | `make model` | Runs the Murphi models in `model/`, outside CI |
 | `make synth` | Synthesizes the full-size design for ASAP7, or one unit on its own with `SYNTH_TOP=pbm_replenish` (any module name), runs `make synth-report` on it and writes `build/synth/TOP/report.txt` |
 | `make synth-report` | Buffers the netlist of the last `make synth` run (same `SYNTH_TOP`) and times setup, hold, recovery and removal at the slow (WC) and fast (BC) corners with ideal clocks and no wires, and fails on any negative slack or missing report section |
+| `make pnr` | Lays out every unit with the OpenROAD flow (`pnr-UNIT` for one, `pnr-report-UNIT` to check the last layout again), checks each layout as described in "Layout", runs the gate-level tests, and ends with a verdict per unit; outside CI |
 | `make format`, `make format-check` | Formats the RTL with Verible, or checks it |
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make mutants` and `make test`
