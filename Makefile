@@ -175,7 +175,8 @@ synth-report:
 
 # Lay out every unit and check each layout
 # Units of over 40,000 cells are laid out at the reduced size below, the
-# others whole. PNR_JOBS layouts run at once, each on PNR_CORES threads.
+# others whole. PNR_JOBS layouts run at once, each on PNR_CORES threads, but
+# only one at a time routes in detail, which takes up to 10 GB.
 PNR_UNITS := pbm_regs pbm_lookahead pbm_mem_port pbm_ingress pbm_page_alloc \
   pbm_head_egress pbm_replenish pbm_tail_writer
 PNR_REDUCED := pbm_ingress pbm_page_alloc pbm_head_egress pbm_replenish pbm_tail_writer
@@ -208,10 +209,13 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(MACRO_LIB)
 	$(call need,yosys)
 	$(call need,openroad)
 	$(call need,timeout)
+	$(call need,flock)
 	@mkdir -p $(PNR_WORK)
 	rm -rf $(addprefix $(PNR_WORK)/,logs objects reports results report.txt check.log verdict)
 	@echo "pnr: laying out $* $(if $(PNR_DEFINES),at $(PNR_DEFINES),at full size), log in $(PNR_WORK)/flow.log"
-	@status=0; timeout $(PNR_TIMEOUT) $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
+	@status=0; { timeout $(PNR_TIMEOUT) $(PNR_FLOW) grt && \
+	  flock $(CURDIR)/$(BUILD)/pnr/route.lock timeout $(PNR_TIMEOUT) $(PNR_FLOW) finish; } \
+	  > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then \
 	  tail -20 $(PNR_WORK)/flow.log; \
 	  if [ $$status -eq 124 ]; then verdict="did not finish within $(PNR_TIMEOUT) s"; \
