@@ -176,7 +176,9 @@ synth-report:
 # Lay out every unit and check each layout
 # Units of over 40,000 cells are laid out at the reduced size below, the
 # others whole. PNR_JOBS layouts run at once, each on PNR_CORES threads, but
-# only one at a time routes in detail, which takes up to 10 GB.
+# only one at a time routes in detail, which takes up to 10 GB. The flow
+# itself runs one step at a time, because its step outputs are not all
+# declared to make.
 PNR_UNITS := pbm_regs pbm_lookahead pbm_mem_port pbm_ingress pbm_page_alloc \
   pbm_head_egress pbm_replenish pbm_tail_writer
 PNR_REDUCED := pbm_ingress pbm_page_alloc pbm_head_egress pbm_replenish pbm_tail_writer
@@ -188,7 +190,7 @@ PNR_TIMEOUT ?= 14400
 PNR_WORK = $(CURDIR)/$(BUILD)/pnr/$*
 PNR_RESULTS = $(PNR_WORK)/results/asap7/pbm/base
 PNR_DEFINES = $(if $(filter $*,$(PNR_REDUCED)),$(PNR_REDUCED_DEFINES))
-PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+PNR_FLOW = $(MAKE) --no-print-directory -j1 -S -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
   DESIGN_NAME=$* SYNTH_KEEP_MODULES= VERILOG_DEFINES="$(PNR_DEFINES)"
 
