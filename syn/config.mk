@@ -56,17 +56,6 @@ export ADDER_MAP_FILE :=
 # Keep Yosys temporary files on a short path, where abc does not hang.
 export TMPDIR = /tmp
 
-# Leave the hold buffers of the library usable
-# The platform sets every weak cell dont-use, hold buffers HB1xp67 to
-# HB4xp67 among them, which leaves BUFx2 to pad hold. Each port path then
-# needs a dozen of them to cover the clock insertion delay, and the hold
-# repair runs out of its buffer budget and of room. The platform sets the
-# list after this file is read, so it is overridden.
-override DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
-  *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* OAI31xp67_ASAP7* INVxp67_ASAP7* \
-  NAND2xp67_ASAP7* NOR2xp67_ASAP7* SDF* ICG*
-export DONT_USE_CELLS
-
 # Floorplan
 export CORE_UTILIZATION ?= 40
 
@@ -75,3 +64,10 @@ export CORE_UTILIZATION ?= 40
 # extracted wires of the routed design.
 export SETUP_SLACK_MARGIN = 10
 export HOLD_SLACK_MARGIN = 5
+
+# Repair timing after the clock tree in two passes
+# Setup is repaired first with the platform's cells. Hold is then padded
+# with the library's hold buffers, which the platform sets dont-use, so that
+# each port path needs a few of them instead of a dozen BUFx2 cells.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_HOME)/cts_repair.tcl
