@@ -181,7 +181,7 @@ synth-report:
 # declared to make.
 PNR_UNITS := pbm_regs pbm_lookahead pbm_mem_port pbm_ingress pbm_page_alloc \
   pbm_head_egress pbm_replenish pbm_tail_writer
-PNR_REDUCED := pbm_ingress pbm_page_alloc pbm_head_egress pbm_replenish pbm_tail_writer
+PNR_REDUCED := pbm_ingress pbm_head_egress pbm_replenish pbm_tail_writer
 PNR_REDUCED_DEFINES := -DPBM_MAX_QUEUES=64 -DPBM_CELL_SLOTS=512 -DPBM_NUM_PAGES=1024 \
   -DPBM_CELL_BITS=128
 PNR_JOBS ?= 3
