@@ -91,7 +91,7 @@ each mutant in a private mount namespace (`unshare`, as root) where it can.
 | `make model` | Runs the Murphi models in `model/`, outside CI |
 | `make synth` | Synthesizes the full-size design for ASAP7, or one unit on its own with `SYNTH_TOP=pbm_replenish` (any module name), runs `make synth-report` on it and writes `build/synth/TOP/report.txt` |
 | `make synth-report` | Buffers the netlist of the last `make synth` run (same `SYNTH_TOP`) and times setup, hold, recovery and removal at the slow (WC) and fast (BC) corners with ideal clocks and no wires, and fails on any negative slack or missing report section |
-| `make pnr` | Lays out every unit with the OpenROAD flow (`pnr-UNIT` for one, `pnr-report-UNIT` to check the last layout again), checks each layout as described in "Layout", runs the gate-level tests, and ends with a verdict per unit; outside CI |
+| `make pnr` | Lays out every unit with the OpenROAD flow (`pnr-UNIT` for one, `pnr-report-UNIT` to check the last layout again), checks each layout as described in "Layout by unit", and ends with a verdict per unit; outside CI |
 | `make format`, `make format-check` | Formats the RTL with Verible, or checks it |
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make mutants` and `make test`
@@ -143,8 +143,9 @@ contract allows, write acceptance at its stall limit).
 | Quiet after traffic stops (use case 3) | within 200 cycles, then 1,000 cycles without a toggle | none of 422,950 design signals and array elements changed in cycles 200 to 1,199 after the last transfer, in every mode | `make test` (`top_power_*`) |
 | `FREE_PAGES` after faults and drain (use case 4) | 32,768 | 32,768 at the end of every read-error, write-error, DR-8, flush and page-exhaustion run, in modes 1 and 2 as well, and 8, the limit, after draining with `PAGE_LIMIT` at 8 | `make test` (`top_memory_*_errors`, `top_memory_errors_*`, `top_contract_faults_*`, `top_write_errors_around_claims*`, `top_dr8_*`, `top_flush_*`, `top_page_*`) |
 | Mode changes while drained (use case 5) | each passes a shortened use case 1 run | all six transitions at line rate pass (order, no head miss, every cell at its mode's fixed delay, about 6,100 outputs per mode-2 phase and 9,950 per mode-0 or mode-1 phase), and so do they with mode 2 at 30% load; a mode write with cells held in DRAM is refused | `make test` (`top_mode_change_*`) |
-| Setup slack, cell count and area at 400 MHz, slow and fast corners | slack at least 0 | full design +73.2 ps at WC and +762.5 ps at BC before placement, no failing endpoint, 672,445 standard cells and 1,727 register-file macros, 562,366 µm² in all (87,116 of it standard cells); the run took 60 min 9 s while other jobs shared the 8 cores. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
-| Hold, recovery and removal slack at 400 MHz, slow and fast corners | slack at least 0 | full design before placement with ideal clocks: hold **-2.0 ps** at BC (302 failing endpoints, 554.8 ps in all, the worst a flop that drives a register-file macro's write data pin with no cell between, against the macro's 50 ps hold time) and +47.8 ps at WC, recovery +1,246.6 and +1,513.6 ps and removal +151.2 and +101.1 ps at WC and BC. The paths from `rst_ni` to `s_axis_tready_o`, `deq_ready_o`, `m_axi_rready_o`, `m_axi_bready_o` and 2,325 register data pins meet setup at WC (+495.2 ps or more) and the four ports meet hold at BC (+207.7 ps or more). See Known issues | `make synth` |
+| Setup slack, cell count and area at 400 MHz, slow and fast corners | slack at least 0 | full design +74.7 ps at WC and +816.2 ps at BC before placement, no failing endpoint, 680,447 standard cells and 1,731 register-file macros, 564,722 µm² in all (88,371 of it standard cells); the flow took 79 min while layout runs shared the 8 cores. Units on their own in the table below: `pbm_replenish` at -873.5 ps against its port budgets, `pbm_tail_writer` at +179.1 ps and the others at +281.4 ps or more | `make synth`, and `make synth SYNTH_TOP=NAME` for a unit |
+| Hold, recovery and removal slack at 400 MHz, slow and fast corners | slack at least 0 | full design before placement with ideal clocks, after 280 hold buffers: hold +1.0 ps at BC (-2.0 ps before them, where a flop drives a register-file macro's write data pin with no cell between, against the macro's 50 ps hold time) and +54.8 ps at WC, recovery +1,263.4 and +1,520.4 ps and removal +82.7 and +67.0 ps at WC and BC. The paths from `rst_ni` to `s_axis_tready_o`, `deq_ready_o`, `m_axi_rready_o`, `m_axi_bready_o` and 2,325 register data pins meet setup at WC (+615.7 ps or more) and the four ports meet hold at BC (+223.5 ps or more) | `make synth` |
+| Layout at 400 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | `pbm_regs` passes (setup +386.0 ps, hold +29.3 ps or more); **the other seven units are not yet routed and checked**, see "Layout by unit" | `make pnr` |
 | Mutants caught | 30 drawn, at most 2 waived | 30 in the table, 15 in control logic; 27 killed by their tests, 1 waived (M12) and 2 without a killing test (M42 and M45), see Known issues | `make mutants`, `dv/mutants/run.py --against` |
 | CI wall time | under 30 minutes on 8 cores | **43 min 56 s** for `.ci/run` on a clean clone with an empty HOME on an 8-core machine (lint 60 s, elab 126 s, mutants 1,688 s and tests 2,633 s, side by side), with 243 runs passing and 19 known failures; over the target (see Known issues). That run failed on four runs whose marks were then corrected, and on M45, and those runs were rerun alone, not the whole `.ci/run` | `.ci/run` |
 | Murphi models | no violation, each under 5 minutes | 4 runs pass, 228,507 to 1,284,108 states, 11 to 72 seconds each | `make model` |
@@ -173,7 +174,7 @@ report that left `rst_ni` untimed.
 | `pbm_regs` | +543.8 ps | 5,393 | 804 | none | `pwrite_i` to `flush_queue_o`, 8 levels |
 | `pbm_replenish` | **-873.5 ps** | 176,032 | 22,684 | 42 (11,558) | the policy bit of `cfg_i` through the winner select, the decision's deficit read and the over-target check to `grant_valid_o`, 41 levels |
 | `pbm_tail_writer` | +179.1 ps | 200,373 | 24,769 | 74 (20,364) | `cfg_i` through the write buffer and the writeback go to a known-bit flop of the picked counter, 38 levels |
-| `pbm_top` | +73.2 ps | 672,445 | 87,116 | 1,727 (475,250) | the replenisher's copy of the mode settings through the winner select, the decision's deficit read and the over-target check to an available count flop, 49 levels |
+| `pbm_top` | +74.7 ps | 680,447 | 88,371 | 1,731 (476,350) | the replenisher's copy of the mode settings through the winner select, the decision's deficit read and the over-target check to an available count flop, 49 levels |
 | `pbm_head_lists` | +479.3 ps | 22,847 | 2,798 | 16 (4,403) | `link_data_i` to `pop_slot_o`, 12 levels |
 | `pbm_tail_queue_state` | +420.2 ps | 124,608 | 15,103 | 36 (9,907) | `decision_read_queue_i` to `decision_read_unacked_o`, 13 levels |
 | `pbm_leader_lists` | +318.9 ps | 42,680 | 5,960 | 42 (11,558) | `pop_key_i` to a key valid flop, 18 levels |
@@ -189,6 +190,60 @@ design, `pbm_head_egress` and `pbm_tail_writer` are below the 250 ps aimed
 at before placement, and
 `pbm_replenish` fails on its own, where each port is given 750 ps outside
 the unit (see Known issues). The other rows are above it.
+
+### Layout by unit
+
+`make pnr` takes each unit through the OpenROAD flow on its own, from
+`syn/config.mk` and `syn/constraint.sdc`, the files that `make synth` uses.
+A unit of up to 40,000 standard cells at full size is laid out whole
+(`pbm_regs`, `pbm_lookahead`, `pbm_page_alloc` and `pbm_mem_port`). The
+larger units (`pbm_ingress`, `pbm_head_egress`, `pbm_replenish` and
+`pbm_tail_writer`) are laid out at the reduced size below. It keeps every
+module and pipeline stage, and narrows the queue, slot, page and cell fields
+and the per-queue arrays.
+
+| Define | Full size | Reduced size |
+|---|---|---|
+| `PBM_MAX_QUEUES` | 512 | 64 |
+| `PBM_CELL_SLOTS` | 4,096 | 512 |
+| `PBM_NUM_PAGES` | 32,768 | 1,024 |
+| `PBM_CELL_BITS` | 1,024 | 128 |
+
+The core is 40% filled, the flow's macro placer places the register-file
+macros, and the clock is propagated through each unit's own tree. Every
+port keeps the budgets of the SDC, measured from the clock at its source,
+while the registers behind the ports sit at the end of a tree of 200 to
+330 ps at WC. Each input bit therefore needs a chain of hold buffers. After
+the clock tree, `syn/cts_repair.tcl` repairs setup first and then pads hold
+with the library's hold buffers (HB1xp67 to HB4xp67), which the platform
+otherwise keeps dont-use. The repair aims at 10 ps of setup and 5 ps of hold
+slack, kept for the routed wires.
+
+A layout passes when every signal net with a driver and a load has routed
+wire, the detailed router's report lists no violation, and setup, hold,
+recovery and removal have no negative slack at WC and BC with parasitics
+extracted from the routed wires. Each unit's verdict and figures are in
+`build/pnr/UNIT/report.txt`. `make pnr` places up to three units at once
+(`PNR_JOBS`) and routes one at a time in detail, because detailed routing
+of one unit took up to 18 GB.
+
+| Unit | Size | Cells after synthesis | Result |
+|---|---|---|---|
+| `pbm_regs` | full | 5,401 | **passes**: 6,639 cells after layout, die 46.8 x 46.8 µm, no unrouted net, no router violation, setup +386.0 and +712.7 ps, hold +37.0 and +29.3 ps, recovery +1,131.2 and +1,457.9 ps, removal +91.6 and +57.7 ps at WC and BC |
+| `pbm_lookahead` | full | 13,338 | not routed: setup +12.6 ps after global routing, 49 hold buffers; detailed routing was killed for memory at 13.2 GB while a second unit routed |
+| `pbm_mem_port` | full | 37,696 | not routed: setup +106.2 ps after global routing, 11,382 hold buffers; detailed routing was killed for memory at 17.9 GB, 80% through its first pass with 1,912 violations open, while a second unit routed |
+| `pbm_page_alloc` | full | 36,748 | not run to the end: stopped during placement (260 macros) |
+| `pbm_ingress` | reduced | 7,992 | fails: detailed placement after the global-route repair found no legal site (DPL-0036) after 1,079 hold buffers; an earlier run stopped in global routing (GRT-0183) |
+| `pbm_head_egress` | reduced | 29,450 | not routed: setup +26.0 ps after global routing, 59 hold buffers; detailed routing was killed for memory at 11.1 GB while a second unit routed |
+| `pbm_replenish` | reduced | 40,835 | fails setup: -77.0 ps at WC after global routing, 178 hold buffers; see the figure below |
+| `pbm_tail_writer` | reduced | 67,535 | not routed: setup +20.9 ps after global routing, 778 hold buffers; detailed routing not started |
+
+The figures after global routing are the flow's worst setup slack with
+wires estimated from the global routes. The runs behind this table used the
+committed configuration, but two units were routed in detail at once to
+save time, which the machine's 24 GB could not hold. No unit other than
+`pbm_regs` has yet been routed in detail and checked, and `make pnr`
+therefore fails.
 
 ## Bounds and delays
 
@@ -601,26 +656,18 @@ times out, crashes or does not build fails `make test`.
   complete and free their IDs, but they cannot retire, because pages return
   to the free list only in read order. Once 64 reads wait to retire, no read
   command is taken until the dropped burst's beats have been synthesized.
-- The full design meets setup at +73.2 ps at the slow corner before
-  placement, below the 250 ps aimed at for wire delay (`make synth`, 60 min
-  9 s, on a machine that ran test runs alongside). That run came before
-  the transfer retry in `pbm_tail_picks` and the ready slot group in
-  `pbm_head_slots`, which were timed only on their own
-  (`pbm_head_slots` +201.8 ps and `pbm_head_egress` +191.4 ps with the
-  earlier report, `pbm_tail_writer` not again), and before the credit
-  FIFO in `pbm_tail_picks`, the block bypass in `pbm_append_buffer` and
-  the two-lane slot prefetch in `pbm_head_slots`, which were not timed. The ten worst
-  paths run from the replenisher's copy of the mode settings through the
-  winner select and the deficit read to the available and deficit flops
-  (+73.2 and +74.5 ps) and on through `grant_valid_o` to the tail
-  decision's grant flops (+130.2 to +195.2 ps), and from the tail decision's
-  queue to the append buffer's free count (+164.2 ps). Before that copy,
-  the same run on the design without it gave -110.1 ps with 5,856 failing
-  endpoints, every one starting at a configuration flop of `pbm_regs`,
-  whose fan-out to every unit took about 270 ps of buffers. A timing run on
-  that netlist with those 60 flops left out gave +182.1 ps (a scratch
-  OpenSTA script, not in the repository). The `pbm_replenish` row of the
-  table was measured before the copy.
+- The full design meets setup at +74.7 ps at the slow corner before
+  placement, below the 250 ps aimed at for wire delay (`make synth`, on the
+  current RTL). The seven worst register pairs run from the replenisher's
+  copy of the mode settings through the winner select and the deficit read
+  to the available and deficit flops (+74.7 and +76.0 ps) and on through
+  `grant_valid_o` to the tail decision's grant flops (+145.8 to +209.3 ps).
+  The next run from the tail decision's queue to the granted counter of the
+  tail queue state (+331.5 ps) and to the append buffer's free count
+  (+388.6 ps). Before the replenisher's copy of the mode settings, the same
+  report gave -110.1 ps, every failing endpoint starting at a configuration
+  flop of `pbm_regs`, whose fan-out to every unit took about 270 ps of
+  buffers.
 - `pbm_replenish` on its own fails timing at -873.5 ps with 16,549 failing
   endpoints (`make synth SYNTH_TOP=pbm_replenish`, 33 min 29 s under load,
   about 7 minutes of it ABC on the unit's own logic, before the copy of the
@@ -655,15 +702,23 @@ times out, crashes or does not build fails `make test`.
   took over the participant decodes of the deficits. The ingress change
   lengthens no path by more than a mux. The leader lists were not re-run on
   their own, and inside `pbm_replenish` their worst path has -94 ps.
-- `make pnr` does not exist, so the design has never been placed or
-  routed. A layout run of the full design (672,445 standard cells and 1,727
-  register-file macros) was not built. Nothing has therefore checked that
-  every net routes, that the router reports no DRC violation, or that setup
-  and hold are met at the slow and fast corners after clock tree synthesis
-  and routing, and the top-level test on the synthesized netlist and the
-  X-start run in Icarus do not exist either. The layout flow would read
-  `syn/constraint.sdc`, which has no timing exception and times `rst_ni`
-  like the other inputs.
+- `make pnr` fails. Only `pbm_regs` is laid out, routed and checked
+  (see "Layout by unit"). `pbm_replenish` at the reduced size misses setup
+  by 77.0 ps at WC after global routing, `pbm_ingress` fails detailed
+  placement after its global-route repair, `pbm_page_alloc` was not run to
+  the end, and the other units were not routed in detail, because their
+  detailed routing was run two at a time and was killed for memory. None of
+  them was run again with one detailed route at a time, as `make pnr` runs
+  them. The hold buffers on every input bit come from the port delays of
+  the SDC, which are measured from the clock source while the unit's
+  registers sit 200 to 330 ps down their own clock tree.
+- The gate-level checks of `make pnr` do not exist: no test runs on the
+  synthesized netlist, and no X-start run in Icarus checks the control
+  outputs after reset. A trial run of such a testbench on `pbm_top`
+  synthesized at the reduced size (not in the repository) saw
+  `m_axi_wlast_o` unknown for 200 cycles after reset, and register-file
+  macros of the append buffer written with an unknown write enable or
+  address.
 - No coverage target exists, so line and branch coverage and the test
   plan's cover points are not measured against the required 90%.
 - No formal target exists, so no property is proved with SymbiYosys at
@@ -676,16 +731,6 @@ times out, crashes or does not build fails `make test`.
   slow-corner timing, and OpenSTA warns (STA-1111) that the fast library
   describes some arcs of the XOR, XNOR and half-adder cells differently
   from the slow one.
-- Hold fails at the fast corner before placement: -2.0 ps on 302 endpoints
-  of the full design, -554.8 ps in all (`make synth`), so `make synth`
-  fails. The worst path runs from `write_slots_q[0]` of the read tracker's
-  landing table with no cell between to `wdata_in[0]` of a landing-table
-  macro, against the macro's 50 ps hold time. `pbm_ingress`,
-  `pbm_lookahead` and `pbm_mem_port` fail the same way on their own (-1.6,
-  -1.3 and -2.0 ps, `make synth SYNTH_TOP=NAME`). Hold is +47.8 ps at the
-  slow corner, and setup, recovery and removal are met at both corners.
-  Hold was not repaired, because with ideal clocks a repair would not hold
-  after clock tree synthesis.
 - The unit rows of "Synthesis by unit" other than `pbm_ingress`,
   `pbm_lookahead`, `pbm_mem_port`, `pbm_regs` and `pbm_top` come from the
   earlier report, which left `rst_ni` untimed and timed setup at the slow
