@@ -176,7 +176,7 @@ synth-report:
 # Lay out every unit and check each layout
 # Units of over 40,000 cells are laid out at the reduced size below, the
 # others whole. PNR_JOBS layouts run at once, each on PNR_CORES threads, but
-# only one at a time routes in detail, which takes up to 18 GB. The flow
+# only one at a time routes in detail, which takes up to 20 GB. The flow
 # itself runs one step at a time, because its step outputs are not all
 # declared to make.
 PNR_UNITS := pbm_regs pbm_lookahead pbm_mem_port pbm_ingress pbm_page_alloc \

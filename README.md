@@ -225,7 +225,7 @@ recovery and removal have no negative slack at WC and BC with parasitics
 extracted from the routed wires. Each unit's verdict and figures are in
 `build/pnr/UNIT/report.txt`. `make pnr` places up to three units at once
 (`PNR_JOBS`) and routes one at a time in detail, because detailed routing
-of one unit took up to 18 GB.
+of one unit took up to 20 GB.
 
 | Unit | Size | Cells after synthesis | Result |
 |---|---|---|---|
@@ -235,7 +235,7 @@ of one unit took up to 18 GB.
 | `pbm_page_alloc` | full | 36,748 | not run to the end: stopped during placement (260 macros) |
 | `pbm_ingress` | reduced | 7,992 | fails: detailed placement after the global-route repair found no legal site (DPL-0036) after 1,079 hold buffers; an earlier run stopped in global routing (GRT-0183) |
 | `pbm_head_egress` | reduced | 29,450 | not routed: setup +26.0 ps after global routing, 59 hold buffers; detailed routing was killed for memory at 11.1 GB while a second unit routed |
-| `pbm_replenish` | reduced | 40,835 | fails setup: -77.0 ps at WC after global routing, 178 hold buffers; see the figure below |
+| `pbm_replenish` | reduced | 40,835 | fails setup: -77.0 ps at WC after global routing, 178 hold buffers; detailed routing, alone on the machine, had 23,096 violations open after its first pass at 19.9 GB and was stopped unfinished |
 | `pbm_tail_writer` | reduced | 67,535 | not routed: setup +20.9 ps after global routing, 778 hold buffers; detailed routing not started |
 
 The figures after global routing are the flow's worst setup slack with
