@@ -706,10 +706,10 @@ times out, crashes or does not build fails `make test`.
   (see "Layout by unit"). `pbm_replenish` at the reduced size misses setup
   by 77.0 ps at WC after global routing, `pbm_ingress` fails detailed
   placement after its global-route repair, `pbm_page_alloc` was not run to
-  the end, and the other units were not routed in detail, because their
-  detailed routing was run two at a time and was killed for memory. None of
-  them was run again with one detailed route at a time, as `make pnr` runs
-  them. The hold buffers on every input bit come from the port delays of
+  the end, and `pbm_tail_writer` was not routed in detail. The detailed
+  routes of `pbm_lookahead`, `pbm_mem_port` and `pbm_head_egress` ran two at
+  a time and were killed for memory, and none of them was run again with
+  one detailed route at a time, as `make pnr` runs them. The hold buffers on every input bit come from the port delays of
   the SDC, which are measured from the clock source while the unit's
   registers sit 200 to 330 ps down their own clock tree.
 - The gate-level checks of `make pnr` do not exist: no test runs on the
